@@ -1,0 +1,114 @@
+`include "frs_defs.vh"
+
+module frs_ram_macro #(
+    parameter WIDTH  = 36,
+    parameter DEPTH  = 256,
+    parameter ADDR_W = 8
+) (
+    input               clk,
+    input               wr_en,
+    input  [ADDR_W-1:0] wr_addr,
+    input  [ WIDTH-1:0] wr_data,
+    input               rd_en,
+    input  [ADDR_W-1:0] rd_addr,
+    output [ WIDTH-1:0] rd_data
+);
+
+  // macro choice by depth
+  localparam MACRO_DEPTH = (DEPTH >= 128) ? 128 : ((DEPTH >= 64) ? 64 : 32);
+  localparam MACRO_WIDTH = (MACRO_DEPTH == 32) ? 46 : 64;
+  localparam MACRO_AW = $clog2(MACRO_DEPTH);
+  localparam ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam PAD_W = COLS * MACRO_WIDTH;
+
+  wire [PAD_W-1:0] wr_data_pad;
+  wire [ROWS*PAD_W-1:0] row_data;
+  reg [ROW_W-1:0] rd_row_reg;
+
+  wire [ROW_W-1:0] wr_row;
+  wire [ROW_W-1:0] rd_row;
+  wire [MACRO_AW-1:0] wr_index = wr_addr[MACRO_AW-1:0];
+  wire [MACRO_AW-1:0] rd_index = rd_addr[MACRO_AW-1:0];
+
+  generate
+    if (PAD_W > WIDTH) begin : g_pad
+      assign wr_data_pad = {{(PAD_W - WIDTH) {1'b0}}, wr_data};
+    end else begin : g_no_pad
+      assign wr_data_pad = wr_data;
+    end
+  endgenerate
+
+  generate
+    if (ROWS > 1) begin : g_rows
+      assign wr_row = wr_addr[MACRO_AW+ROW_W-1:MACRO_AW];
+      assign rd_row = rd_addr[MACRO_AW+ROW_W-1:MACRO_AW];
+    end else begin : g_one_row
+      assign wr_row = 1'b0;
+      assign rd_row = 1'b0;
+    end
+  endgenerate
+
+  // row select follows the registered read
+  always @(posedge clk) begin
+    if (rd_en) begin
+      rd_row_reg <= rd_row;
+    end
+  end
+
+  genvar row;
+  genvar col;
+  generate
+    for (row = 0; row < ROWS; row = row + 1) begin : g_row
+      wire row_wr_en = wr_en && (wr_row == row);
+      wire row_rd_en = rd_en && (rd_row == row);
+      for (col = 0; col < COLS; col = col + 1) begin : g_col
+        if (MACRO_DEPTH == 128) begin : g_128
+          fakeregfile_128x64 u_macro (
+              .wclk     (clk),
+              .wen_in   (row_wr_en),
+              .waddr_in (wr_index),
+              .wdata_in (wr_data_pad[col*64+:64]),
+              .wmask_in ({64{1'b1}}),
+              .rclk     (clk),
+              .ren_in   (row_rd_en),
+              .raddr_in (rd_index),
+              .rdata_out(row_data[row*PAD_W+col*64+:64])
+          );
+        end else if (MACRO_DEPTH == 64) begin : g_64
+          fakeregfile_64x64 u_macro (
+              .wclk     (clk),
+              .wen_in   (row_wr_en),
+              .waddr_in (wr_index),
+              .wdata_in (wr_data_pad[col*64+:64]),
+              .wmask_in ({64{1'b1}}),
+              .rclk     (clk),
+              .ren_in   (row_rd_en),
+              .raddr_in (rd_index),
+              .rdata_out(row_data[row*PAD_W+col*64+:64])
+          );
+        end else begin : g_32
+          fakeregfile_32x46 u_macro (
+              .wclk     (clk),
+              .wen_in   (row_wr_en),
+              .waddr_in (wr_index),
+              .wdata_in (wr_data_pad[col*46+:46]),
+              .wmask_in ({46{1'b1}}),
+              .rclk     (clk),
+              .ren_in   (row_rd_en),
+              .raddr_in (rd_index),
+              .rdata_out(row_data[row*PAD_W+col*46+:46])
+          );
+        end
+      end
+    end
+  endgenerate
+
+  // padding columns of the last macro are never read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PAD_W-1:0] rd_data_pad = row_data[rd_row_reg*PAD_W+:PAD_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign rd_data = rd_data_pad[WIDTH-1:0];
+
+endmodule
