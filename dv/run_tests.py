@@ -1,0 +1,237 @@
+#!/usr/bin/env python3
+"""Runner for the self-checking simulations named in tests.list files."""
+
+import argparse
+import concurrent.futures
+import glob
+import hashlib
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+DEFAULT_LISTS = ["dv/unit/*/tests.list", "dv/top/tests.list"]
+KNOWN_FILE = "dv/known_failures.txt"
+
+
+class Test:
+    def __init__(self, source, line_no, fields):
+        self.source = source
+        self.line_no = line_no
+        self.name = fields[0]
+        self.top = fields[1]
+        self.filelist = fields[2]
+        self.seed = "1"
+        self.c_files = []
+        self.defines = []
+        self.params = []
+        self.plusargs = []
+        self.timeout = 600
+        self.sim = "default"
+        for item in fields[3:]:
+            if "=" not in item:
+                raise ValueError(f"{source}:{line_no}: bad field '{item}'")
+            key, value = item.split("=", 1)
+            if key == "seed":
+                self.seed = value
+            elif key == "c":
+                self.c_files += [v for v in value.split(",") if v]
+            elif key == "define":
+                self.defines.append(value)
+            elif key == "param":
+                self.params.append(value)
+            elif key == "plusarg":
+                self.plusargs.append(value)
+            elif key == "timeout":
+                self.timeout = int(value)
+            elif key == "sim":
+                if value not in ("default", "verilator"):
+                    raise ValueError(f"{source}:{line_no}: unknown simulator '{value}'")
+                self.sim = value
+            else:
+                raise ValueError(f"{source}:{line_no}: unknown key '{key}'")
+
+
+def read_lists(patterns):
+    tests = []
+    for pattern in patterns:
+        paths = sorted(glob.glob(os.path.join(ROOT, pattern)))
+        if not paths:
+            raise FileNotFoundError(f"no test list matches {pattern}")
+        for path in paths:
+            rel = os.path.relpath(path, ROOT)
+            with open(path) as handle:
+                for line_no, line in enumerate(handle, 1):
+                    text = line.split("#", 1)[0].strip()
+                    if not text:
+                        continue
+                    fields = shlex.split(text)
+                    if len(fields) < 3:
+                        raise ValueError(f"{rel}:{line_no}: needs name, top and filelist")
+                    tests.append(Test(rel, line_no, fields))
+    names = [t.name for t in tests]
+    duplicates = sorted({n for n in names if names.count(n) > 1})
+    if duplicates:
+        raise ValueError("duplicate test names: " + ", ".join(duplicates))
+    return tests
+
+
+def read_known():
+    known = {}
+    path = os.path.join(ROOT, KNOWN_FILE)
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                text = line.strip()
+                if not text or text.startswith("#"):
+                    continue
+                name, _, reason = text.partition(" ")
+                if not reason.strip():
+                    raise ValueError(f"{KNOWN_FILE}: '{name}' has no reason")
+                known[name] = reason.strip()
+    return known
+
+
+def build_library(c_files, build_dir):
+    digest = hashlib.sha1()
+    for path in c_files:
+        with open(os.path.join(ROOT, path), "rb") as handle:
+            digest.update(path.encode() + b"\0" + handle.read())
+    lib_dir = os.path.join(build_dir, "lib", digest.hexdigest()[:16])
+    lib = os.path.join(lib_dir, "libmodel.so")
+    if os.path.exists(lib):
+        return lib
+    os.makedirs(lib_dir, exist_ok=True)
+    tmp = lib + f".{os.getpid()}.tmp"
+    cmd = ["gcc", "-shared", "-fPIC", "-O2", "-I", os.path.join(ROOT, "sw/include"),
+           "-I", os.path.join(ROOT, "dv/model")]
+    cmd += [os.path.join(ROOT, p) for p in c_files]
+    cmd += ["-o", tmp, "-lcrypto", "-lm"]
+    subprocess.run(cmd, check=True, cwd=ROOT)
+    os.replace(tmp, lib)
+    return lib
+
+
+def default_command(test, lib):
+    cmd = [os.path.join(ROOT, "tools/sim.sh"), "-f", test.filelist, "--top", test.top,
+           "--seed", test.seed]
+    if lib:
+        cmd += ["--lib", lib]
+    for define in test.defines:
+        cmd += ["-D", define]
+    for param in test.params:
+        cmd += ["-G", param]
+    cmd += test.plusargs
+    return [cmd]
+
+
+def verilator_command(test, work):
+    obj = os.path.join(work, "obj")
+    build = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
+             "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
+             "-f", test.filelist, "--top-module", test.top, "--Mdir", obj,
+             "-o", "sim", "-j", "2", "-CFLAGS", "-O1 -I" + os.path.join(ROOT, "sw/include")
+             + " -I" + os.path.join(ROOT, "dv/model")]
+    for define in test.defines:
+        build += ["-D" + define]
+    for param in test.params:
+        build += ["-G" + param]
+    build += [os.path.join(ROOT, p) for p in test.c_files]
+    if test.c_files:
+        build += ["-LDFLAGS", "-lcrypto -lm"]
+    run = [os.path.join(obj, "sim"), f"+verilator+seed+{test.seed}", "+verilator+rand+reset+2"]
+    run += test.plusargs
+    return [build, run]
+
+
+def run_one(test, build_dir):
+    work = os.path.join(build_dir, test.name)
+    os.makedirs(work, exist_ok=True)
+    log_path = os.path.join(work, "sim.log")
+    start = time.time()
+    status = "FAIL"
+    note = ""
+    with open(log_path, "w") as log:
+        try:
+            if test.sim == "verilator":
+                commands = verilator_command(test, work)
+            else:
+                lib = build_library(test.c_files, build_dir) if test.c_files else None
+                commands = default_command(test, lib)
+            returncode = 0
+            for cmd in commands:
+                log.write("$ " + " ".join(shlex.quote(c) for c in cmd) + "\n")
+                log.flush()
+                remaining = max(1, test.timeout - (time.time() - start))
+                proc = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                      timeout=remaining)
+                returncode = proc.returncode
+                if returncode != 0:
+                    break
+        except subprocess.TimeoutExpired:
+            returncode = None
+            note = f"timed out after {test.timeout} s"
+        except (subprocess.CalledProcessError, OSError) as error:
+            returncode = None
+            note = f"could not build or start: {error}"
+    with open(log_path, errors="replace") as log:
+        text = log.read()
+    passed_line = re.search(r"^\s*TEST PASSED\s*$", text, re.MULTILINE) is not None
+    failed_line = "TEST FAILED" in text
+    if returncode == 0 and passed_line and not failed_line:
+        status = "PASS"
+    elif not note:
+        if returncode != 0:
+            note = f"exit code {returncode}"
+        elif not passed_line:
+            note = "no TEST PASSED line"
+        else:
+            note = "TEST FAILED in log"
+    return test, status, note, time.time() - start, log_path
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", action="append", help="test list glob, relative to the root")
+    parser.add_argument("--filter", default=None, help="regular expression on test names")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "tests"))
+    args = parser.parse_args()
+
+    tests = read_lists(args.list or DEFAULT_LISTS)
+    if args.filter:
+        tests = [t for t in tests if re.search(args.filter, t.name)]
+    known = read_known()
+    if not tests:
+        print("no test selected")
+        print("0 passed, 0 failed")
+        return 1
+    os.makedirs(args.build, exist_ok=True)
+
+    passed = failed = known_failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, t, args.build) for t in tests]
+        for future in concurrent.futures.as_completed(futures):
+            test, status, note, seconds, log_path = future.result()
+            rel_log = os.path.relpath(log_path, ROOT)
+            if status == "PASS":
+                passed += 1
+                extra = " (listed as a known issue, now passing)" if test.name in known else ""
+                print(f"PASS  {test.name}  {seconds:.1f} s{extra}", flush=True)
+            elif test.name in known:
+                known_failed += 1
+                print(f"KNOWN {test.name}  {note}  [{known[test.name]}]  log {rel_log}", flush=True)
+            else:
+                failed += 1
+                print(f"FAIL  {test.name}  {note}  log {rel_log}", flush=True)
+    if known_failed:
+        print(f"{known_failed} known issue(s) failed as listed in {KNOWN_FILE}")
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 and passed > 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
