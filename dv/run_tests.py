@@ -10,11 +10,13 @@ import re
 import shlex
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 DEFAULT_LISTS = ["dv/unit/*/tests.list", "dv/top/tests.list"]
 KNOWN_FILE = "dv/known_failures.txt"
+BUILD_LOCK = threading.Lock()
 
 
 class Test:
@@ -96,6 +98,11 @@ def read_known():
 
 
 def build_library(c_files, build_dir):
+    with BUILD_LOCK:
+        return build_library_locked(c_files, build_dir)
+
+
+def build_library_locked(c_files, build_dir):
     digest = hashlib.sha1()
     for path in c_files:
         with open(os.path.join(ROOT, path), "rb") as handle:
