@@ -1,0 +1,14 @@
++incdir+rtl
+rtl/frs_mul36.v
+rtl/frs_mont_mul.v
+rtl/frs_fifo.v
+rtl/frs_ram_1r1w.v
+rtl/frs_derive_exp.v
+rtl/frs_derive_feed.v
+rtl/frs_derive_limb.v
+rtl/frs_derive.v
+rtl/sva/frs_mont_mul_chk.sv
+rtl/sva/frs_fifo_chk.sv
+rtl/sva/frs_ram_1r1w_chk.sv
+rtl/sva/frs_derive_chk.sv
+dv/unit/derive/tb_derive.sv
