@@ -277,8 +277,8 @@ frs_ram_1r1w constant RAM per slot of ``FRS_CR_DEPTH(L_MAX)`` words of 40
 bits. A commit that is accepted moves the slot to PENDING in the cycle of the
 write. The slot picks pending slots round-robin, starts the derivation engine
 with ``dv_start`` and moves that slot to DERIVING, copying its shadow log N,
-L_s and signed flag into ``dv_logn``, ``dv_lvl`` and ``dv_signed``, which hold
-until ``dv_done``. At ``dv_done`` the committed log N, L_s and signed flag are
+L_s and signed flag. The log N and L_s of that copy drive ``dv_logn`` and
+``dv_lvl`` until ``dv_done``. At ``dv_done`` the committed log N, L_s and signed flag are
 loaded from that copy, and the slot becomes VALID with its generation
 incremented, or INVALID with the failure code and limb. ``commit_done``
 pulses in the same cycle. The lock count of each slot is updated every cycle
@@ -328,7 +328,6 @@ port of each RAM belongs to the job port ``jr_*``. Both read ports have
      output [`FRS_SLOT_W-1:0]           dv_slot,
      output [`FRS_LOGN_W-1:0]           dv_logn,
      output [`FRS_LVL_W-1:0]            dv_lvl,
-     output                             dv_signed,
      input                              dv_busy,
      input                              dv_sh_rd_en,
      input  [`FRS_LVL_W-1:0]            dv_sh_rd_limb,
