@@ -33,6 +33,9 @@ class Test:
         self.plusargs = []
         self.timeout = 600
         self.sim = "default"
+        self.suite = "ci"
+        self.random_start = None
+        self.random_start_module = None
         for item in fields[3:]:
             if "=" not in item:
                 raise ValueError(f"{source}:{line_no}: bad field '{item}'")
@@ -49,6 +52,12 @@ class Test:
                 self.plusargs.append(value)
             elif key == "timeout":
                 self.timeout = int(value)
+            elif key == "suite":
+                self.suite = value
+            elif key == "random_start":
+                self.random_start = value
+            elif key == "random_start_module":
+                self.random_start_module = value
             elif key == "sim":
                 if value not in ("default", "verilator"):
                     raise ValueError(f"{source}:{line_no}: unknown simulator '{value}'")
@@ -131,6 +140,10 @@ def default_command(test, lib):
         cmd += ["-D", define]
     for param in test.params:
         cmd += ["-G", param]
+    if test.random_start:
+        cmd += ["--random-start", test.random_start]
+        if test.random_start_module:
+            cmd += ["--random-start-module", test.random_start_module]
     cmd += test.plusargs
     return [cmd]
 
@@ -204,11 +217,14 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", action="append", help="test list glob, relative to the root")
     parser.add_argument("--filter", default=None, help="regular expression on test names")
+    parser.add_argument("--suite", default="ci", help="suite to run (ci, extra or all)")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "tests"))
     args = parser.parse_args()
 
     tests = read_lists(args.list or DEFAULT_LISTS)
+    if args.suite != "all":
+        tests = [t for t in tests if t.suite == args.suite]
     if args.filter:
         tests = [t for t in tests if re.search(args.filter, t.name)]
     known = read_known()
