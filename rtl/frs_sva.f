@@ -15,3 +15,4 @@ rtl/sva/frs_poly_buf_chk.sv
 rtl/sva/frs_garner_chk.sv
 rtl/sva/frs_recon_chk.sv
 rtl/sva/frs_packer_chk.sv
+rtl/sva/frs_top_chk.sv
