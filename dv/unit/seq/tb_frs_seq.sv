@@ -410,6 +410,14 @@ module tb_frs_seq;
   int     gc_data_addr [$];
   longint gc_data_due  [$];
 
+  // tile overlap monitor
+  bit     overlap_on;
+  int     gather_slack;
+  int     next_tile;
+  int     released_tiles;
+  int     overlap_checks;
+  longint half_free_at [2];
+
   // helpers
   function automatic int n_of(int logn);
     return 1 << logn;
@@ -621,6 +629,9 @@ module tb_frs_seq;
     b_ph[1] = 0;
     rc_started = 0;
     rc_done_seen = 0;
+    next_tile = 0;
+    released_tiles = 0;
+    overlap_checks = 0;
     err_seen = 0;
     stop_seen = 0;
     inject_done = 0;
@@ -1183,6 +1194,55 @@ module tb_frs_seq;
     if (rc_done) rc_done_seen = 1;
   endtask
 
+  // double buffering of the tile halves, judged from the tb_release pulses the
+  // dut samples: a gather handshake and a release on the same edge count the
+  // gather first, because the dut decided on that gather before the release
+  task automatic m_overlap();
+    int tiles;
+    int h;
+    if (!overlap_on || !cur_valid) return;
+    tiles = n_of(cur.logn) / 256;
+
+    if (rc_start) begin
+      half_free_at[0] = cyc;
+      half_free_at[1] = cyc;
+    end
+
+    // first gather of a tile
+    if (rd_cmd_valid && rd_cmd_ready && rd_cmd_dest == `FRS_DEST_TILE && rd_cmd_row == 5'd0) begin
+      h = next_tile % 2;
+      check(rd_cmd_half == h[0], $sformatf("tile %0d gathered into half %0d", next_tile, rd_cmd_half));
+      check(half_free_at[h] >= 0, $sformatf(
+            "first gather of tile %0d while half %0d is not released", next_tile, h));
+      half_free_at[h] = -1;
+      next_tile++;
+    end
+
+    // the next tile must already be gathering when a long-held half is let go
+    if (tb_release) begin
+      h = (released_tiles + 1) % 2;
+      if (released_tiles + 1 < tiles) begin
+        if (next_tile > released_tiles + 1) begin
+          overlap_checks++;
+        end else if (half_free_at[h] >= 0 && cyc - half_free_at[h] >= gather_slack) begin
+          overlap_checks++;
+          check(0, $sformatf(
+                "tile %0d not gathered before tile %0d was released, half %0d free since cycle %0d",
+                released_tiles + 1, released_tiles, h, half_free_at[h]));
+        end
+      end
+      half_free_at[tb_release_half] = cyc;
+      released_tiles++;
+    end
+
+    // every tile boundary must have been judged
+    if (cq_push && cur.exp_status == `FRS_ST_OK) begin
+      check(released_tiles == tiles && overlap_checks == tiles - 1, $sformatf(
+            "tag %0d overlap judged at %0d of %0d tile boundaries, %0d releases", cur.tag,
+            overlap_checks, tiles - 1, released_tiles));
+    end
+  endtask
+
   // abort and same-cycle error injection
   task automatic m_inject();
     longint base;
@@ -1308,6 +1368,7 @@ module tb_frs_seq;
       end
       m_error_watch();
       m_phase_marks();
+      m_overlap();
       m_completion();
       m_rd();
       m_intt();
@@ -1519,6 +1580,42 @@ module tb_frs_seq;
     wait_all(2000000);
   endtask
 
+  task automatic run_overlap();
+    int tag;
+    int l;
+    // garner holds every tile far longer than the read command channel needs
+    // to take a gather, so a free half left unused for 200 cycles is a fault
+    overlap_on = 1;
+    gather_slack = 200;
+    garner_len = 1500;
+    setup_slot(0, 10, L_MAX, 1, 30);
+    setup_slot(1, (LOG_N_MAX < 12) ? LOG_N_MAX : 12, L_MAX, 0, 31);
+    tag = 300;
+
+    // every level on the usual traffic
+    traffic(0);
+    for (int coef = 0; coef < 2; coef++) begin
+      for (int slot = 0; slot < 2; slot++) begin
+        for (int k = 0; k < 3; k++) begin
+          l = (k == 0) ? 1 : ((k == 1) ? ((L_MAX < 3) ? L_MAX : 3) : L_MAX);
+          submit(tag, slot, s_logn[slot], l, coef[0]);
+          tag++;
+        end
+      end
+    end
+    wait_all(1000000);
+
+    // slow read commands
+    traffic(2);
+    for (int coef = 0; coef < 2; coef++) begin
+      for (int slot = 0; slot < 2; slot++) begin
+        submit(tag, slot, s_logn[slot], L_MAX, coef[0]);
+        tag++;
+      end
+    end
+    wait_all(1000000);
+  endtask
+
   task automatic run_tiny();
     traffic(2);
     setup_slot(0, 10, L_MAX, 1, 50);
@@ -1556,6 +1653,7 @@ module tb_frs_seq;
     xf_len = 300;
     sb_len = 60;
     garner_len = 40;
+    overlap_on = 0;
     jq_empty = 1'b1;
     jq_head = '0;
     abort_tag = '0;
@@ -1595,6 +1693,7 @@ module tb_frs_seq;
       "util": run_util();
       "big": run_big();
       "tiny": run_tiny();
+      "overlap": run_overlap();
       default: check(0, {"unknown test ", test_name});
     endcase
 
