@@ -435,6 +435,22 @@ moduli (q_i against every q_j with j < i) and the inverse check. The first
 failure ends the derivation with its code and limb. The checks are defined in
 the interface specification. ``dv_done`` pulses once per ``dv_start``.
 
+The engine is split into a limb unit (``frs_derive_limb``), a feed unit
+(``frs_derive_feed``) and the exponentiation ring (``frs_derive_exp``). The
+limb unit reads one shadow limb at a time, runs the range, congruence and
+psi < q checks, computes -q^-1 by two Newton steps on its own frs_mul36
+(q = 1 mod 2N makes -q correct to log N + 2 bits), R mod q and R^2 mod q by a
+doubling loop, N^-1 as q - (q >> log N), K_i, and the prefix products with
+their bit lengths. The ring has 13 positions, one more than the Montgomery
+latency, so 13 exponentiations are in flight and one exponent bit issues
+every cycle on the squaring lane and the multiply lane. psi^-1 is psi^(2N-1),
+and the same squaring chain gives psi^N for the root check. A second
+exponentiation raises psi^-1 to 2^LO + N/2, writes psi^-(2^LO) after bit LO
+and ends on psi^-(N/2) N^-1. The feed unit converts values to Montgomery
+form on free multiply-lane slots and runs the duplicate and multiply-back
+checks. The engine keeps its own copies of the moduli and prefix products,
+so it holds ``dv_cr_en`` low. An L = 24 commit takes about 11.2k cycles.
+
 Sequencer
 ---------
 
@@ -569,6 +585,13 @@ drops both, and writes the completion entry. ``run_busy`` is high from the pop
 of a job until its completion entry is written, and ``rel_valid`` pulses in
 that cycle with the job's slot.
 
+The load limit is 0 while an unload of the target half is owed but not yet
+started, because ``ul_count`` still shows the previous unload until
+``ul_start``. Only one load command is in flight at a time. Stop is
+registered, so it rises in the cycle after the first error. The performance
+counters are written at every completion, so a job rejected at validation
+reports zeros.
+
 DMA engines
 -----------
 
@@ -687,6 +710,15 @@ no command is pending, no beat is buffered and no burst is outstanding. While
 ``stop`` is high both source readies are high and their beats are dropped.
 ``m_axi_bready`` is high in every cycle out of reset.
 
+The read engine keeps each 40-bit address as a 4 KB page and an offset, so
+only a 28-bit increment is needed, and passes every burst through a register
+where the load gate and the limit of 16 outstanding bursts are checked. R
+beats go through three register stages, and the range check is split into
+two 18-bit compares, so a beat, its ``err_valid`` and its ``range_err``
+leave three cycles after the R handshake. While ``stop`` is high the read
+engine reports no errors. The write engine plans bursts into a buffer of 64
+beats and issues AW only once a burst is complete in it.
+
 Transform engine
 ----------------
 
@@ -747,6 +779,13 @@ order, four per beat, and ``ul_count`` counts the words read from the half
 since ``ul_start``. The polynomial buffer has 4 NUM_BF banks per half and a
 conflict-free mapping for the 2 NUM_BF reads and writes of every transform
 cycle and for four consecutive addresses.
+
+Stages follow each other without a drain. Every word that a stage reads was
+written by the previous stage at least N/(4 NUM_BF) groups earlier, which is
+32 cycles or more in every build, and the read-to-write pipeline of a lane is
+17 cycles, so no read can overtake a pending write. ``frs_intt_chk`` checks
+the per-word order in simulation. The seed tables are replicated per lane,
+and a seed build takes 2^LO + 2^(LOG_N_MAX-LO) plus about 60 cycles.
 
 Garner, reconstruction and packer
 ---------------------------------
@@ -855,3 +894,11 @@ the last coefficient of the job has been delivered.
 The packer emits the ``rc_words`` (W) words of each coefficient, low word
 first, packed contiguously four words to a beat, so coefficient j starts at
 word ``W j`` of the stream. It sustains one beat a cycle.
+
+Garner spends one extra step per tile copying row 0 into the digit buffer,
+so a tile takes 16 (L(L-1)/2 + 1) cycles. The digit buffer has one RAM per
+half and bank, so Garner and recon read in parallel. Recon registers the
+multiplier operand, which makes a Horner step at least 5 cycles long, and
+centers in a separate result buffer from which a 16-coefficient staging
+register feeds the packer. ``rc_done`` pulses when the last coefficient
+enters the packer.
