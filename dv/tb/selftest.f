@@ -1,0 +1,6 @@
+dv/tb/frs_tb_pkg.sv
+dv/tb/frs_tb_if.sv
+dv/tb/frs_axil_if.sv
+dv/tb/frs_axi_mem.sv
+dv/tb/frs_env_pkg.sv
+dv/tb/tb_selftest.sv
