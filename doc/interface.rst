@@ -452,7 +452,8 @@ only then writes its entry. The output region then holds partial data.
 
 ABORT with a tag that does not match the running job, or with no job running,
 has no effect. An ABORT written in the same cycle as the running job's entry
-is written has no effect on it. Queued jobs cannot be aborted.
+is written has no effect on it, and neither has one written while an ended
+job waits for room in the completion queue. Queued jobs cannot be aborted.
 
 Parameter slots
 ---------------
@@ -595,7 +596,8 @@ when any commit ends and cleared by writing 1 to it.
 Measured figures
 ----------------
 
-The transform-phase cycles run from the cycle of the job's first read request
+The transform-phase cycles run from the cycle in which the job's first read
+request is handed to the read engine, up to three cycles before its ARVALID,
 to the cycle of the last write response of the phase. Butterfly utilization
 is PERF_BFLY divided by NUM_BF times PERF_XFORM. The reconstruction-phase
 cycles run from the cycle after the transform phase ends (or after the job
