@@ -1,0 +1,66 @@
+BUILD ?= build
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+
+include tools/tools.mk
+include dv/mutants/mutants.mk
+
+RTL_F := rtl/frs.f
+TOP := frs_top
+
+CONFIGS := default pnr tiny bf4
+PARAMS_default := LOG_N_MAX=16 L_MAX=24 NUM_BF=8
+PARAMS_pnr := LOG_N_MAX=12 L_MAX=6 NUM_BF=8
+PARAMS_tiny := LOG_N_MAX=10 L_MAX=2 NUM_BF=2
+PARAMS_bf4 := LOG_N_MAX=16 L_MAX=24 NUM_BF=4
+
+.PHONY: all ci lint lint-verilator lint-slang test test-unit test-model test-extra test-long elab clean
+
+all: lint test elab
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@set -e; for cfg in $(CONFIGS); do \
+	  case $$cfg in default) p="$(PARAMS_default)";; pnr) p="$(PARAMS_pnr)";; \
+	    tiny) p="$(PARAMS_tiny)";; bf4) p="$(PARAMS_bf4)";; esac; \
+	  echo "lint (Verilator) $$cfg: $$p"; \
+	  verilator --lint-only -Wall -Irtl -f $(RTL_F) --top-module $(TOP) \
+	    $$(for x in $$p; do printf -- '-G%s ' $$x; done); \
+	done
+
+lint-slang:
+	@set -e; for cfg in $(CONFIGS); do \
+	  case $$cfg in default) p="$(PARAMS_default)";; pnr) p="$(PARAMS_pnr)";; \
+	    tiny) p="$(PARAMS_tiny)";; bf4) p="$(PARAMS_bf4)";; esac; \
+	  echo "lint (slang) $$cfg: $$p"; \
+	  slang --quiet -Irtl -f $(RTL_F) -f rtl/frs_sva.f --top $(TOP) \
+	    $$(for x in $$p; do printf -- '-G %s ' $$x; done); \
+	done
+
+test: test-model test-unit
+
+test-model:
+	$(PYTHON) dv/model/crosscheck.py
+
+test-unit:
+	$(PYTHON) dv/run_tests.py -j $(JOBS) --build $(BUILD)/tests
+
+test-extra:
+	$(PYTHON) dv/run_tests.py -j $(JOBS) --build $(BUILD)/tests-extra --suite extra
+
+test-long:
+	$(PYTHON) dv/run_tests.py -j $(JOBS) --build $(BUILD)/tests-long --list dv/top/long.list
+
+elab:
+	@set -e; for cfg in $(CONFIGS); do \
+	  case $$cfg in default) p="$(PARAMS_default)";; pnr) p="$(PARAMS_pnr)";; \
+	    tiny) p="$(PARAMS_tiny)";; bf4) p="$(PARAMS_bf4)";; esac; \
+	  echo "elab $$cfg: $$p"; \
+	  $(call ELAB_CMD,$(TOP),$(RTL_F),$$(for x in $$p; do printf -- '-G %s ' $$x; done)); \
+	done
+
+clean:
+	rm -rf $(BUILD)
+
+ci: lint test test-long elab
