@@ -1,0 +1,93 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and saw only the requirements and the plan. Each finding below was worked
+through a concrete case, and the plan was changed before any RTL was written.
+The last column names the tests that cover it. They are listed in
+``dv/top/tests.list`` (top level) and ``dv/unit/*/tests.list`` (units) and
+run by ``make test``, and the checkers named are bound in every simulation
+of the block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N = 2^16, L of 3 or more, with the write channel slowed by WREADY-low
+       and late B responses. The load of limb i+1, whose R beats cannot be
+       held back, overtakes the unload of limb i-1 in the shared buffer half
+       and overwrites results not yet written to scratch. The output is
+       wrong with status OK.
+     - high
+     - A load burst for words [a, a+64) is requested only after the unload
+       has read word a+63. The sequencer holds the load limit at 0 while an
+       unload of that half is owed and at the unload's word count while it
+       runs.
+     - ``load_unload_race`` (N = 2^LOG_N_MAX, L = 3, 600-cycle B latency,
+       75% WREADY-low, fast reads), ``dma_rd_gate``, ``seq_ntt``, and the
+       assertion in ``frs_poly_buf_chk`` that no load write reaches a word
+       the unload has not read
+   * - Slot 0 VALID with log N 12, L_s 6, signed, with two jobs queued. The
+       host stages the next tenant in the shadow (log N 13, unsigned), and the
+       queued jobs are validated and formatted from the shadow.
+     - high
+     - log N, L_s and SIGNED are copied into the committed slot state at the
+       end of the derivation, and jobs read only that copy.
+     - ``shadow_rewrite`` (every shadow field of a locked slot rewritten while
+       its jobs are queued and running), ``regs_race``
+   * - A slot committed with log N 7 passes every arithmetic check, and a job
+       on it gathers 256-coefficient tiles from 128-word limbs. On an
+       L_MAX = 2 build, L_s = 5 aliases the constant RAM.
+     - medium-high
+     - The commit fails unless 10 <= log N <= LOG_N_MAX and
+       1 <= L_s <= L_MAX. A job needs 1 <= L <= L_s, the slot's log N and
+       aligned addresses, or it completes with BAD_JOB without a memory
+       access.
+     - ``commit_checks``, ``bad_jobs`` (the memory model sees no access),
+       ``derive_fail``, ``derive_l2_fail``, ``seq_bad``
+   * - L = 1, signed, x_0 = q_0 - 1. The sign was decided in the last Horner
+       step, which L = 1 does not have, so the output is q_0 - 1 instead of
+       -1.
+     - medium
+     - The centering compare runs for every L, including L = 1.
+     - ``l1_centering`` (x_0 = (q_0-1)/2, (q_0+1)/2 and q_0-1 signed, and
+       unsigned), ``recon_l1``
+   * - Commits to slots 1, 2, 3 and 0, all at L = 24, written back to back.
+       On one multiplier each takes about 22k cycles, so the fourth ends
+       about 87k cycles after its COMMIT write.
+     - high
+     - The exponentiation pipeline has a squaring lane and a multiply lane
+       with 13 exponentiations in flight.
+     - ``commit_burst_l24`` (each commit timed from its own write),
+       ``derive_latency``
+   * - Reconstruction at N = 2^10, L = 24 (4 tiles) takes about 25.2k cycles
+       against 24,576 once fill and drain are counted. L = 22 and 23 also
+       miss.
+     - medium
+     - Garner starts a tile once rows 0 and 1 have arrived. Horner writes a
+       step's carry limb in the same cycle as the next step's first product.
+     - ``recon_rate_n10`` and ``recon_rate_n12`` (every L from 2 to 24, 200-
+       cycle read latency, 25% ready-low), ``recon_perf_n1024``,
+       ``recon_perf_n4096``
+   * - L = 24, signed, every residue q_i - 1 (X = -1). The packer would need
+       2^(64W) - Q_L at about 7 limbs a cycle through the one read port of
+       the slot RAM, which Garner and centering also use.
+     - medium
+     - Q_L and the moduli are copied into job-local registers at the start
+       of reconstruction, where (Q_L + 1)/2 is formed. Garner prefetches its
+       inverses and owns the RAM port during the phase.
+     - ``minus_one_l24`` (NTT and coefficient domain, with the
+       reconstruction rate checked against L), ``recon_l24``
+   * - A SUBMIT naming slot 0 is accepted in the cycle in which a slot-0 job
+       writes its completion entry. If either lock update is lost, the lock
+       reads 0 with a job still queued, and a commit then changes its
+       constants.
+     - low
+     - The lock count is updated as lock + admitted - released.
+     - ``submit_at_completion``, ``regs_race``, the lock assertions of
+       ``frs_slots_chk`` and ``frs_top_chk`` (the lock count equals the
+       queued and running jobs that name the slot)
