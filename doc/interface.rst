@@ -174,7 +174,7 @@ first. A new transaction is taken only after the previous response has been
 accepted, so the effect of every write, including the slot state it changes,
 is visible to the next transaction.
 
-Reads of offsets that hold no register return 0. Writes to them and to
+Address bits 1:0 are ignored. Reads of offsets that hold no register return 0. Writes to them and to
 read-only registers are ignored. Every response is OKAY except the refused
 writes listed below, which get SLVERR and change nothing.
 
