@@ -4,6 +4,7 @@ JOBS ?= $(shell nproc)
 
 include tools/tools.mk
 include dv/mutants/mutants.mk
+include dv/formal/mutants/proofs.mk
 
 RTL_F := rtl/frs.f
 TOP := frs_top
@@ -63,4 +64,4 @@ elab:
 clean:
 	rm -rf $(BUILD)
 
-ci: lint test test-long elab
+ci: lint test test-long elab mutants mutant-proofs

@@ -31,6 +31,8 @@ Running the tests
      - the tests of ``dv/top/long.list``
    * - ``make mutants``
      - the planted faults of ``dv/mutants/mutants.tsv`` against their tests
+   * - ``make mutant-proofs``
+     - the equivalence proofs of the surviving mutants m08 and m21
 
 ``dv/run_tests.py`` reads the lists, builds the C models into a shared
 library and runs the simulations in parallel. A line of a list names the
@@ -121,4 +123,7 @@ Thirty one-line faults were drawn once from the RTL by ``dv/mutants/draw.py``
 and are listed with the test expected to catch each in
 ``dv/mutants/mutants.tsv``. They are deliberate test bugs and are applied
 only to copies of the tree. ``dv/mutants/README.rst`` describes the draw, the
-outcomes and the waivers.
+outcomes and the waivers. Of the thirty, 26 are killed by their tests, two
+(m05, m09) are waived as equivalent with their reasons, and two (m08, m21)
+are proved equivalent by SymbiYosys under the assumptions written in
+``dv/formal/mutants/README.rst``.

@@ -38,6 +38,21 @@ def read_waivers(path):
     return waivers
 
 
+def read_proved(path):
+    proved = {}
+    if not os.path.exists(path):
+        return proved
+    with open(path) as handle:
+        for line in handle:
+            if not line.strip() or line.startswith("#"):
+                continue
+            ident, _, note = line.rstrip("\n").partition("\t")
+            if not note.strip():
+                raise ValueError(f"proved row {ident} names no proof")
+            proved[ident.strip()] = note.strip()
+    return proved
+
+
 def read_enabled(path):
     with open(path) as handle:
         return [w for w in (line.split("#", 1)[0].strip() for line in handle) if w]
@@ -152,6 +167,7 @@ def main():
     build = os.path.abspath(args.build)
     _, rows = draw.read_table(os.path.join(ROOT, draw.TABLE))
     waivers = read_waivers(os.path.join(HERE, "waivers.tsv"))
+    proved = read_proved(os.path.join(HERE, "proved.tsv"))
     enabled = read_enabled(os.path.join(HERE, "enabled.txt"))
     unknown = [w for w in waivers if w not in {r["id"] for r in rows}]
     if unknown:
@@ -206,6 +222,8 @@ def main():
     for row, verdict, detail, seconds in results:
         if verdict == "survived" and row["id"] in waivers:
             verdict, detail = "waived", waivers[row["id"]]
+        elif verdict == "survived" and row["id"] in proved:
+            verdict, detail = "proved", proved[row["id"]]
         if verdict == "killed":
             passed += 1
         elif verdict in FAILED:

@@ -51,8 +51,9 @@ and verified with a SystemVerilog testbench and a C reference model.
 
 ## Building and testing
 
-The test command is `make ci`, which runs `make lint`, `make test` and
-`make elab`. `.ci/run` installs the packages they need and runs it.
+The test command is `make ci`, which runs `make lint`, `make test`,
+`make test-long`, `make elab`, `make mutants` and `make mutant-proofs`.
+`.ci/run` installs the packages they need and runs it.
 
 | Target | What it does |
 |---|---|
@@ -62,6 +63,7 @@ The test command is `make ci`, which runs `make lint`, `make test` and
 | `make test-extra` | the unit testbenches under the second simulator |
 | `make test-long` | the tests of dv/top/long.list |
 | `make mutants` | planted one-line faults run against their tests |
+| `make mutant-proofs` | equivalence proofs of the two surviving mutants |
 
 The shipped builds are the default (LOG_N_MAX 16, L_MAX 24, NUM_BF 8), LOG_N_MAX
 12 with L_MAX 6, LOG_N_MAX 10 with L_MAX 2 and NUM_BF 2, and NUM_BF 4. The
