@@ -792,6 +792,26 @@ package frs_tests_pkg;
       check_quiet("range error before a bus error");
       mem.inj_r_addr_en = 0;
 
+      // DECERR on an output write of a coefficient-domain job
+      job = make_job(params, 0, lvl, 1, PAT_RANDOM, 188);
+      mem.arm_b_error_at(job.out_addr + 8 * longint'(job.words) * (n / 2 + 3), 2'd3);
+      submit(job);
+      finish_job(job, frs_c_st_bus_error(), 0);
+      check_detail(job, frs_c_chan_b(), frs_c_resp_decerr());
+      check_drained_at_entry("DECERR on an output write");
+      check_quiet("DECERR on an output write");
+      mem.inj_b_addr_en = 0;
+
+      // DECERR on the last output burst of an NTT-domain job
+      job = make_job(params, 0, lvl, 0, PAT_RANDOM, 189);
+      mem.arm_b_error_at(job.out_addr + job.out_bytes() - 8, 2'd3);
+      submit(job);
+      finish_job(job, frs_c_st_bus_error(), 0);
+      check_detail(job, frs_c_chan_b(), frs_c_resp_decerr());
+      check_drained_at_entry("DECERR on the last output write");
+      check_quiet("DECERR on the last output write");
+      mem.inj_b_addr_en = 0;
+
       job = make_job(params, 0, lvl, 0, PAT_RANDOM, 185);
       run_job(job);
     endtask
@@ -949,6 +969,140 @@ package frs_tests_pkg;
       setup_slot(0, params);
       job = make_job(params, 0, min_int(6, l_max), 0, PAT_RANDOM, 214);
       run_job(job);
+    endtask
+
+    // reset in the reconstruction phase of a coefficient-domain and then an
+    // NTT-domain job, with gathers and output writes in flight, a job queued
+    // and a completion entry waiting
+    task test_reset_mid_recon();
+      int log_n = min_int(12, log_n_max);
+      int lvl = min_int(6, l_max);
+      int params = new_params(log_n, lvl, 1, SIZES_MIXED, 340);
+      frs_job early;
+      frs_job job;
+      frs_job queued;
+      string phase;
+      int seed;
+      int unsigned status;
+      int unsigned reads;
+      int unsigned writes;
+      longint unsigned start;
+      longint unsigned first_wait;
+      longint unsigned idle_wait;
+      logic [1:0] resp;
+      bit in_flight;
+      bit stalled;
+
+      for (int coef = 1; coef >= 0; coef--) begin
+        phase = coef ? "coefficient-domain" : "NTT-domain";
+        seed = coef ? 341 : 345;
+        setup_slot(0, params);
+        reg_write(frs_r_irq_enable(), frs_v_irq_cpl());
+
+        // an entry left in the completion queue
+        early = make_job(params, 0, 1, 0, PAT_RANDOM, seed);
+        submit(early);
+        wait_completion(early.cpl_info, early.cpl_gen, early.cpl_cycles, 200000);
+        tb_check(frs_f_cpl_tag(early.cpl_info) == early.tag &&
+                 frs_f_cpl_status(early.cpl_info) == frs_c_st_ok(),
+                 $sformatf("%s: first entry %h", phase, early.cpl_info));
+        void'(sb.check_output(early));
+        read_perf(early);
+        tb_check(early.perf_xform > 0 && early.perf_bfly > 0 && early.perf_recon > 0,
+                 $sformatf("%s: a performance counter is 0 after a finished job", phase));
+
+        // one job running and one queued
+        job = make_job(params, 0, lvl, coef, PAT_RANDOM, seed + 1);
+        queued = make_job(params, 0, 2, 1 - coef, PAT_RANDOM, seed + 2);
+        mem.b_latency = 300;
+        mem.clear_log();
+        mem.track(coef ? job.in_addr : job.scr_addr, job.in_bytes());
+        submit(job);
+        submit(queued);
+        reg_read(frs_r_queue_status(), status);
+        tb_check(frs_f_qs_jobs(status) == 1 && frs_f_qs_cpl(status) == 1 && frs_f_qs_busy(status) == 1,
+                 $sformatf("%s: QUEUE_STATUS %h before the reset", phase, status));
+        reg_read(frs_r_slot_status(0), status);
+        tb_check(frs_f_ss_lock(status) == 2,
+                 $sformatf("%s: slot 0 lock %0d with two jobs", phase, frs_f_ss_lock(status)));
+        tb_check(tb.irq === 1'b1, $sformatf("%s: irq low with a completion waiting", phase));
+
+        // A beat stalled at this edge is still offered at the next one, where
+        // reset falls. Two bursts each way keep at least one of each in flight
+        // across that edge. Scratch reads mark the reconstruction phase of the
+        // NTT-domain job, since its scratch writes have all been answered.
+        start = tb.cycle;
+        do begin
+          @(negedge tb.clk);
+          stalled = (mem.arvalid && !mem.arready) || (mem.awvalid && !mem.awready) ||
+                    (mem.wvalid && !mem.wready);
+          in_flight = mem.first_ar_tracked_cycle != 0 && mem.rd_outstanding > 1 &&
+                      mem.wr_outstanding > 1 && stalled;
+        end while (!in_flight && tb.cycle - start < 200000);
+        tb_check(in_flight, $sformatf("%s: no gathers and output writes in flight together", phase));
+
+        fork
+          reset_dut(coef ? 4 : 1);
+          begin
+            @(negedge tb.clk);
+            reads = mem.rd_outstanding;
+            writes = mem.wr_outstanding;
+          end
+        join
+        $display("%0d: reset with %0d read and %0d write bursts outstanding", tb.cycle, reads, writes);
+        tb_check(reads > 0 && writes > 0,
+                 $sformatf("%s: %0d reads and %0d writes in flight at the reset", phase, reads, writes));
+
+        // first access after reset, then the same access when idle
+        mem.clear_log();
+        start = axil.cycle();
+        axil.write(frs_r_job_scr_lo(), 32'h0000_5A40, resp);
+        first_wait = axil.write_cycle - start;
+        tb_check(resp === 2'd0, $sformatf("%s: first write after reset answered %0d", phase, resp));
+        check_reset_state();
+        reg_expect(frs_r_job_scr_lo(), 32'h0000_5A40, "JOB_SCR_LO written right after reset");
+        reg_expect(frs_r_job_in_hi(), 0, "JOB_IN_HI after reset");
+        reg_expect(frs_r_job_scr_hi(), 0, "JOB_SCR_HI after reset");
+        reg_expect(frs_r_job_out_lo(), 0, "JOB_OUT_LO after reset");
+        reg_expect(frs_r_cpl_gen(), 0, "CPL_GEN after reset");
+        reg_expect(frs_r_cpl_cycles(), 0, "CPL_CYCLES after reset");
+        for (int i = 0; i < lvl; i++) begin
+          reg_expect(frs_r_shadow_q_lo(0, i), 0, $sformatf("SHADOW_Q_LO[0][%0d] after reset", i));
+          reg_expect(frs_r_shadow_q_hi(0, i), 0, $sformatf("SHADOW_Q_HI[0][%0d] after reset", i));
+          reg_expect(frs_r_shadow_psi_lo(0, i), 0, $sformatf("SHADOW_PSI_LO[0][%0d] after reset", i));
+          reg_expect(frs_r_shadow_psi_hi(0, i), 0, $sformatf("SHADOW_PSI_HI[0][%0d] after reset", i));
+        end
+        @(negedge tb.clk);
+        start = axil.cycle();
+        axil.write(frs_r_job_scr_lo(), 0, resp);
+        idle_wait = axil.write_cycle - start;
+        tb_check(first_wait == idle_wait,
+                 $sformatf("%s: first write after reset taken after %0d cycles, %0d when idle", phase,
+                           first_wait, idle_wait));
+
+        // no memory traffic with nothing submitted
+        repeat (500) @(posedge tb.clk);
+        tb_check(mem.first_ar_cycle == 0 && mem.ar_count == 0 && mem.aw_count == 0 &&
+                 mem.w_count == 0 && mem.rd_outstanding == 0 && mem.wr_outstanding == 0,
+                 $sformatf("%s: memory accessed after reset (%0d AR, %0d AW, %0d W)", phase,
+                           mem.ar_count, mem.aw_count, mem.w_count));
+
+        // recommit and run both jobs over poisoned regions
+        mem.b_latency = 100;
+        setup_slot(0, params);
+        frs_mem_fill(job.out_addr, job.out_bytes() / 8, 64'hDEAD_0000_0000_0000);
+        if (!coef)
+          frs_mem_fill(job.scr_addr, job.in_bytes() / 8, 64'hDEAD_1000_0000_0000);
+        submit(job);
+        submit(queued);
+        finish_job(job, frs_c_st_ok());
+        finish_job(queued, frs_c_st_ok());
+        reg_read(frs_r_queue_status(), status);
+        tb_check(status == 0, $sformatf("%s: QUEUE_STATUS %h after the restart", phase, status));
+        free_job(early);
+        free_job(job);
+        free_job(queued);
+      end
     endtask
 
     // a full job queue refuses SUBMIT, and a full completion queue holds the
@@ -1406,6 +1560,7 @@ package frs_tests_pkg;
         "input_range": test_input_range();
         "abort": test_abort();
         "reset_mid_job": test_reset_mid_job();
+        "reset_mid_recon": test_reset_mid_recon();
         "queues": test_queues();
         "registers": test_registers();
         "irq": test_irq();
