@@ -135,9 +135,12 @@ Memory wrappers
 frs_ram_1r1w is a one-read, one-write RAM with a registered read. Data read
 at ``rd_addr`` in a cycle with ``rd_en`` high appears on ``rd_data`` in the
 next cycle and holds until the next read. A read of the address written in
-the same cycle is not allowed, and its bound checker flags it. Arrays over
-4,096 bits are built from ASAP7 fakeregfile macros when ``FRS_MACROS`` is
-defined (the layout build), and from a behavioural array otherwise.
+the same cycle is not allowed, and its bound checker flags it. A read at an
+address of DEPTH or above leaves ``rd_data`` unchanged and a write there is
+dropped. The units never produce such an address, so the checker flags it as
+an error too. Arrays over 4,096 bits are built from ASAP7 fakeregfile macros
+when ``FRS_MACROS`` is defined (the layout build), and from a behavioural array
+otherwise.
 
 ::
 

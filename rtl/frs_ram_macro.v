@@ -23,9 +23,18 @@ module frs_ram_macro #(
   localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam PAD_W = COLS * MACRO_WIDTH;
 
+  localparam ROW_SPAN = 1 << ROW_W;
+  localparam integer ADDR_LAST_INT = DEPTH - 1;
+  localparam [ADDR_W-1:0] ADDR_LAST = ADDR_LAST_INT[ADDR_W-1:0];
+
   wire [PAD_W-1:0] wr_data_pad;
   wire [ROWS*PAD_W-1:0] row_data;
-  reg [ROW_W-1:0] rd_row_reg;
+  // padding columns of the last macro are never read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PAD_W-1:0] rd_data_pad;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire wr_take;
+  wire rd_take;
 
   wire [ROW_W-1:0] wr_row;
   wire [ROW_W-1:0] rd_row;
@@ -40,29 +49,57 @@ module frs_ram_macro #(
     end
   endgenerate
 
+  // accesses past the depth are ignored, as in the flop array, because they
+  // would otherwise reach spare macro words or alias through dropped address bits
   generate
-    if (ROWS > 1) begin : g_rows
-      assign wr_row = wr_addr[MACRO_AW+ROW_W-1:MACRO_AW];
-      assign rd_row = rd_addr[MACRO_AW+ROW_W-1:MACRO_AW];
-    end else begin : g_one_row
-      assign wr_row = 1'b0;
-      assign rd_row = 1'b0;
+    if (DEPTH < (1 << ADDR_W)) begin : g_guard
+      assign wr_take = wr_en && (wr_addr <= ADDR_LAST);
+      assign rd_take = rd_en && (rd_addr <= ADDR_LAST);
+    end else begin : g_full
+      assign wr_take = wr_en;
+      assign rd_take = rd_en;
     end
   endgenerate
 
-  // row select follows the registered read
-  always @(posedge clk) begin
-    if (rd_en) begin
-      rd_row_reg <= rd_row;
+  generate
+    if (ROWS > 1) begin : g_rows
+      reg [ROW_W-1:0] rd_row_reg;
+      wire [PAD_W-1:0] row_word[0:ROW_SPAN-1];
+
+      assign wr_row = wr_addr[MACRO_AW+ROW_W-1:MACRO_AW];
+      assign rd_row = rd_addr[MACRO_AW+ROW_W-1:MACRO_AW];
+
+      // row select follows the registered read
+      always @(posedge clk) begin
+        if (rd_take) begin
+          rd_row_reg <= rd_row;
+        end
+      end
+
+      // read view over every row number, so no select passes the end of row_data
+      genvar index;
+      for (index = 0; index < ROW_SPAN; index = index + 1) begin : g_word
+        if (index < ROWS) begin : g_used
+          assign row_word[index] = row_data[index*PAD_W+:PAD_W];
+        end else begin : g_past
+          assign row_word[index] = {PAD_W{1'b0}};
+        end
+      end
+
+      assign rd_data_pad = row_word[rd_row_reg];
+    end else begin : g_one_row
+      assign wr_row = 1'b0;
+      assign rd_row = 1'b0;
+      assign rd_data_pad = row_data;
     end
-  end
+  endgenerate
 
   genvar row;
   genvar col;
   generate
     for (row = 0; row < ROWS; row = row + 1) begin : g_row
-      wire row_wr_en = wr_en && (wr_row == row);
-      wire row_rd_en = rd_en && (rd_row == row);
+      wire row_wr_en = wr_take && (wr_row == row);
+      wire row_rd_en = rd_take && (rd_row == row);
       for (col = 0; col < COLS; col = col + 1) begin : g_col
         if (MACRO_DEPTH == 128) begin : g_128
           fakeregfile_128x64 u_macro (
@@ -105,10 +142,6 @@ module frs_ram_macro #(
     end
   endgenerate
 
-  // padding columns of the last macro are never read
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [PAD_W-1:0] rd_data_pad = row_data[rd_row_reg*PAD_W+:PAD_W];
-  /* verilator lint_on UNUSEDSIGNAL */
   assign rd_data = rd_data_pad[WIDTH-1:0];
 
 endmodule

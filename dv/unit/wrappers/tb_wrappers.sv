@@ -6,8 +6,10 @@ module tb_wrappers;
   localparam FIFO_D = 5;
   localparam RAM_W = 100;
   localparam RAM_D = 300;
-  localparam RAM_AW = 9;
+  localparam RAM_AW = 10;
+  localparam RAM_SPAN = 1 << RAM_AW;
   localparam CYCLES = 20000;
+  localparam PAST_CYCLES = 4000;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -88,6 +90,9 @@ module tb_wrappers;
 
   integer cycle;
   reg [FIFO_W-1:0] head;
+  reg past_depth;
+  integer past_reads = 0;
+  integer past_writes = 0;
 
   initial begin
     push = 0;
@@ -101,12 +106,22 @@ module tb_wrappers;
     ram_known = 0;
     expect_valid = 0;
     expect_known = 0;
+    past_depth = 0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
     #0.1;
 
-    for (cycle = 0; cycle < CYCLES; cycle = cycle + 1) begin
+    for (cycle = 0; cycle < CYCLES + PAST_CYCLES; cycle = cycle + 1) begin
+      // last phase: addresses up to the top of the address range, where a read
+      // leaves rd_data unchanged and a write is dropped; the range checks,
+      // which hold for the design's own addresses, are off for it
+      if (cycle == CYCLES) begin
+        $assertoff(0, u_ram.u_ram_chk.a_write_range);
+        $assertoff(0, u_ram.u_ram_chk.a_read_range);
+        past_depth = 1'b1;
+      end
+
       // sample outputs of the previous edge
       check(empty == (queue.size() == 0), "fifo empty flag");
       check(full == (queue.size() == FIFO_D), "fifo full flag");
@@ -119,22 +134,24 @@ module tb_wrappers;
       push = ($urandom % 3) != 0 && (queue.size() < FIFO_D || pop);
       push_data = $urandom;
       wr_en = $urandom % 2;
-      wr_addr = $urandom % RAM_D;
+      wr_addr = $urandom % (past_depth ? RAM_SPAN : RAM_D);
       wr_data = random_word();
       rd_en = $urandom % 2;
-      rd_addr = $urandom % RAM_D;
-      if (rd_en && wr_en && rd_addr == wr_addr) rd_addr = (rd_addr + 1) % RAM_D;
+      rd_addr = $urandom % (past_depth ? RAM_SPAN : RAM_D);
+      if (rd_en && wr_en && rd_addr == wr_addr) rd_addr = rd_addr ^ 1'b1;
+      if (rd_en && rd_addr >= RAM_D) past_reads = past_reads + 1;
+      if (wr_en && wr_addr >= RAM_D) past_writes = past_writes + 1;
 
       @(posedge clk);
       #0.1;
       if (pop) head = queue.pop_front();
       if (push) queue.push_back(push_data);
-      if (rd_en) begin
+      if (rd_en && rd_addr < RAM_D) begin
         expect_valid = 1;
         expect_known = ram_known[rd_addr];
         expect_data = ram_ref[rd_addr];
       end
-      if (wr_en) begin
+      if (wr_en && wr_addr < RAM_D) begin
         ram_ref[wr_addr] = wr_data;
         ram_known[wr_addr] = 1'b1;
       end
@@ -144,8 +161,10 @@ module tb_wrappers;
       rd_en = 0;
     end
 
+    check(past_reads > 100 && past_writes > 100, "too few accesses past the depth");
     if (errors == 0 && checks > 0) begin
-      $display("checks: %0d", checks);
+      $display("checks: %0d, reads past the depth: %0d, writes: %0d", checks, past_reads,
+               past_writes);
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED (%0d errors)", errors);
@@ -154,7 +173,7 @@ module tb_wrappers;
   end
 
   initial begin
-    #(CYCLES * 4 + 1000);
+    #((CYCLES + PAST_CYCLES) * 4 + 1000);
     $error("watchdog expired");
     $display("TEST FAILED");
     $finish;
