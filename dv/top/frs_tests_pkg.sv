@@ -1533,6 +1533,40 @@ package frs_tests_pkg;
       end
     endtask
 
+    // coefficient-domain words of limb 0 out of range, with the Garner digit
+    // checker on, then a clean job on the same slot
+    task test_input_range_limb0();
+      int log_n = 10;
+      int lvl = min_int(3, l_max);
+      int params = new_params(log_n, lvl, 1, SIZES_MIXED, 280);
+      longint unsigned n = 64'd1 << log_n;
+      longint unsigned q0 = frs_m_params_q(params, 0);
+      longint unsigned index[4] = '{0, 17, n - 1, 300};
+      string what[4] = '{"q_0 in word 0", "q_0 in word 17", "q_0 in the last word",
+                         "bit 36 set in word 300"};
+      frs_job job;
+
+      setup_slot(0, params);
+      reg_write(frs_r_irq_enable(), frs_v_irq_cpl());
+      for (int i = 0; i < 4; i++) begin
+        longint unsigned addr;
+        job = make_job(params, 0, i == 3 ? 1 : lvl, 1, PAT_RANDOM, 281 + i);
+        addr = job.in_addr + 8 * index[i];
+        frs_mem_wr64(addr, i == 3 ? frs_mem_rd64(addr) | (64'd1 << 36) : q0);
+        submit(job);
+        finish_job(job, frs_c_st_input_range(), 0);
+        check_detail(job, 0, 0);
+        check_drained_at_entry(what[i]);
+        check_quiet(what[i]);
+        free_job(job);
+      end
+
+      job = make_job(params, 0, lvl, 1, PAT_RANDOM, 285);
+      run_job(job);
+      job = make_job(params, 0, 1, 1, PAT_EXTREME, 286);
+      run_job(job);
+    endtask
+
     task run(string name);
       mem_defaults();
       case (name)
@@ -1570,6 +1604,7 @@ package frs_tests_pkg;
         "word_boundaries": test_word_boundaries();
         "abort_at_end": test_abort_at_end();
         "random_faults": test_random_faults(30);
+        "input_range_limb0": test_input_range_limb0();
         default: tb_fail($sformatf("unknown test %s", name));
       endcase
     endtask

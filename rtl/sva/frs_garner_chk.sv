@@ -1,6 +1,5 @@
 module frs_garner_chk #(
-    parameter L_MAX = 24,
-    parameter CHECK_INPUT = 1
+    parameter L_MAX = 24
 ) (
     input                clk,
     input                rst_n,
@@ -10,6 +9,7 @@ module frs_garner_chk #(
     input                tw_half,
     input [         4:0] tw_row,
     input [         7:0] tw_col,
+    input [    4*36-1:0] tw_data,
     input [ 2*L_MAX-1:0] row_valid,
     input [         1:0] dig_full,
     input                dig_rd_en,
@@ -31,8 +31,9 @@ module frs_garner_chk #(
     input                inv_valid
 );
 
-  function automatic bit below_modulus(input logic [16*36-1:0] data, input logic [35:0] q);
-    for (int k = 0; k < 16; k++) begin
+  function automatic bit below_modulus(input logic [16*36-1:0] data, input int words,
+                                       input logic [35:0] q);
+    for (int k = 0; k < words; k++) begin
       if (data[36*k+:36] >= q) return 1'b0;
     end
     return 1'b1;
@@ -45,15 +46,22 @@ module frs_garner_chk #(
   // every digit is below its modulus
   a_digit_range :
   assert property (@(posedge clk) disable iff (!rst_n || flush) res_wr_en |-> below_modulus(
-      lane_res_data, res_q
+      lane_res_data, 16, res_q
   ))
   else $error("%m: digit of row %0d not below q", res_row);
 
-  // row 0 is the input itself; top-level tests that inject range errors turn this off
+  // row 0 is the input itself, so a word of limb 0 not below q_0 must stop the
+  // job (INPUT_RANGE) in the next cycle, which is before garner can copy it
+  a_input_stops :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    tw_valid && (tw_row == 5'd0) && !below_modulus(
+      {{(12 * 36) {1'b0}}, tw_data}, 4, q0
+  ) |=> flush)
+  else $error("%m: limb 0 word not below q_0 did not stop the job");
+
   a_digit0_range :
-  assert property (@(posedge clk) disable iff (!rst_n || flush || !CHECK_INPUT)
-    copy_wr_en |-> below_modulus(
-      copy_data, q0
+  assert property (@(posedge clk) disable iff (!rst_n || flush) copy_wr_en |-> below_modulus(
+      copy_data, 16, q0
   ))
   else $error("%m: digit of row 0 not below q_0");
 
@@ -113,6 +121,7 @@ bind frs_garner frs_garner_chk #(
     .tw_half         (tw_half),
     .tw_row          (tw_row),
     .tw_col          (tw_col),
+    .tw_data         (tw_data),
     .row_valid       (row_valid_reg),
     .dig_full        (dig_full_reg),
     .dig_rd_en       (dig_rd_en),
