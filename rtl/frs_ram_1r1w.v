@@ -45,7 +45,7 @@ module frs_ram_1r1w #(
       wire             wr_take;
       wire             rd_take;
 
-      // read view over every address, so no read passes the end of the array
+      // zero words above DEPTH keep every read inside the array
       genvar index;
       for (index = 0; index < SPAN; index = index + 1) begin : g_word
         if (index < DEPTH) begin : g_used

@@ -76,7 +76,7 @@ module frs_ram_macro #(
         end
       end
 
-      // read view over every row number, so no select passes the end of row_data
+      // zero rows above ROWS keep the row select inside row_data
       genvar index;
       for (index = 0; index < ROW_SPAN; index = index + 1) begin : g_word
         if (index < ROWS) begin : g_used

@@ -113,9 +113,9 @@ module tb_wrappers;
     #0.1;
 
     for (cycle = 0; cycle < CYCLES + PAST_CYCLES; cycle = cycle + 1) begin
-      // last phase: addresses up to the top of the address range, where a read
-      // leaves rd_data unchanged and a write is dropped; the range checks,
-      // which hold for the design's own addresses, are off for it
+      // the last phase drives the whole address range, where a read past the
+      // depth leaves rd_data unchanged and a write there is dropped, so the
+      // checker's range assertions are switched off for it
       if (cycle == CYCLES) begin
         $assertoff(0, u_ram.u_ram_chk.a_write_range);
         $assertoff(0, u_ram.u_ram_chk.a_read_range);
