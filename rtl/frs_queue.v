@@ -1,6 +1,8 @@
 `include "frs_defs.vh"
 
-module frs_queue (
+module frs_queue #(
+    parameter DEPTH = `FRS_QUEUE_DEPTH
+) (
     input                         clk,
     input                         rst_n,
     input                         jq_push,
@@ -22,7 +24,7 @@ module frs_queue (
   // job queue
   frs_fifo #(
       .WIDTH(`FRS_DESC_W),
-      .DEPTH(`FRS_QUEUE_DEPTH),
+      .DEPTH(DEPTH),
       .CNT_W(`FRS_QUEUE_CNT_W)
   ) u_job_fifo (
       .clk      (clk),
@@ -39,7 +41,7 @@ module frs_queue (
   // completion queue
   frs_fifo #(
       .WIDTH(`FRS_CPL_W),
-      .DEPTH(`FRS_QUEUE_DEPTH),
+      .DEPTH(DEPTH),
       .CNT_W(`FRS_QUEUE_CNT_W)
   ) u_cpl_fifo (
       .clk      (clk),
