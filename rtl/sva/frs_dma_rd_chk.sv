@@ -29,7 +29,8 @@ module frs_dma_rd_chk #(
     input                   idle,
     input                   track_full,
     input                   track_empty,
-    input [            4:0] inflight_reg
+    input [            4:0] inflight_reg,
+    input [            4:0] track_level
 );
 
   // failures seen, read by the testbench
@@ -75,6 +76,25 @@ module frs_dma_rd_chk #(
     end else begin
       rd_out <= rd_out + int'(ar_fire) - int'(m_axi_rvalid && m_axi_rready && m_axi_rlast);
     end
+  end
+
+  // cycles of stop in a row
+  logic [4:0] stop_age;
+  logic       stop_prev;
+  logic [4:0] inflight_prev;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stop_age  <= '0;
+      stop_prev <= 1'b0;
+    end else begin
+      stop_prev <= stop;
+      if (!stop) begin
+        stop_age <= '0;
+      end else if (stop_age != 5'd31) begin
+        stop_age <= stop_age + 1'b1;
+      end
+    end
+    inflight_prev <= inflight_reg;
   end
 
   // command contract
@@ -136,6 +156,47 @@ module frs_dma_rd_chk #(
   else begin
     fails++;
     $error("dma_rd: in-flight count %0d against %0d on the port", inflight_reg, rd_out);
+  end
+
+  // bursts in flight: at most 16 on the port, counted from the first cycle of AR
+  a_port_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_out <= 16)
+  else begin
+    fails++;
+    $error("dma_rd: %0d bursts open on the port", rd_out);
+  end
+
+  a_inflight_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(inflight_reg) == rd_out + int'(m_axi_arvalid))
+  else begin
+    fails++;
+    $error("dma_rd: in-flight count %0d, %0d bursts open and AR %0b", inflight_reg, rd_out,
+           m_axi_arvalid);
+  end
+
+  // drain: no rise while stopped, and idle 16 cycles into a stop once every burst is answered
+  a_stop_no_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) stop_prev |-> inflight_reg <= inflight_prev)
+  else begin
+    fails++;
+    $error("dma_rd: in-flight count rose while stopped");
+  end
+
+  a_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stop_age >= 5'd16 && inflight_reg == 5'd0 |-> idle)
+  else begin
+    fails++;
+    $error("dma_rd: not idle after the stop drained");
+  end
+
+  a_track_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    track_level <= ((stop_age >= 5'd16) ? 5'd0 : 5'd16 - stop_age))
+  else begin
+    fails++;
+    $error("dma_rd: return queue holds %0d commands %0d cycles into a stop", track_level, stop_age);
   end
 
   // pulses ride on a beat

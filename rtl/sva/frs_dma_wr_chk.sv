@@ -31,7 +31,9 @@ module frs_dma_wr_chk (
     input                   plan_push,
     input [            6:0] used_reg,
     input [            6:0] held_reg,
-    input [            3:0] outstanding_reg
+    input [            3:0] outstanding_reg,
+    input [            3:0] w_len_level,
+    input [            2:0] plan_level
 );
 
   // failures seen, read by the testbench
@@ -72,6 +74,28 @@ module frs_dma_wr_chk (
       aw_total <= aw_total + (aw_new ? longint'(m_axi_awlen) + 1 : 0);
       wr_out   <= wr_out + int'(aw_fire) - int'(b_fire);
     end
+  end
+
+  // bursts with every beat taken and not answered, and cycles of stop in a row
+  int written;
+  logic [4:0] stop_age;
+  logic stop_prev;
+  logic [3:0] outstanding_prev;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written   <= 0;
+      stop_age  <= '0;
+      stop_prev <= 1'b0;
+    end else begin
+      written   <= written + int'(w_fire && m_axi_wlast) - int'(b_fire);
+      stop_prev <= stop;
+      if (!stop) begin
+        stop_age <= '0;
+      end else if (stop_age != 5'd31) begin
+        stop_age <= stop_age + 1'b1;
+      end
+    end
+    outstanding_prev <= outstanding_reg;
   end
 
   // command contract
@@ -138,6 +162,58 @@ module frs_dma_wr_chk (
   else begin
     fails++;
     $error("dma_wr: %0d bursts in flight", outstanding_reg);
+  end
+
+  // bursts in flight: at most 8 on the port, counted from the first cycle of AW until B, and
+  // each one in the length queue until its last beat is on W
+  a_port_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_out <= 8)
+  else begin
+    fails++;
+    $error("dma_wr: %0d bursts open on the port", wr_out);
+  end
+
+  a_out_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(outstanding_reg) == wr_out + int'(m_axi_awvalid))
+  else begin
+    fails++;
+    $error("dma_wr: %0d bursts in flight, %0d open and AW %0b", outstanding_reg, wr_out,
+           m_axi_awvalid);
+  end
+
+  a_released :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(outstanding_reg) == int'(w_len_level) + int'(m_axi_wvalid && m_axi_wlast) + written)
+  else begin
+    fails++;
+    $error("dma_wr: %0d bursts in flight, %0d queued for W, %0d written", outstanding_reg,
+           w_len_level, written);
+  end
+
+  // drain: no rise while stopped, and idle 4 cycles into a stop once every burst is answered
+  a_stop_no_rise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stop_prev |-> outstanding_reg <= outstanding_prev)
+  else begin
+    fails++;
+    $error("dma_wr: in-flight count rose while stopped");
+  end
+
+  a_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stop_age >= 5'd4 && outstanding_reg == 4'd0 |-> idle)
+  else begin
+    fails++;
+    $error("dma_wr: not idle after the stop drained");
+  end
+
+  a_plan_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    plan_level <= ((stop_age >= 5'd4) ? 3'd0 : 3'd4 - stop_age[2:0]))
+  else begin
+    fails++;
+    $error("dma_wr: %0d planned bursts %0d cycles into a stop", plan_level, stop_age);
   end
 
   a_queues :

@@ -21,7 +21,9 @@ module frs_poly_buf_chk #(
     input [2*NUM_BF*($clog2(NUM_BF)+2)-1:0] xf_rd_bank,
     input [2*NUM_BF*($clog2(NUM_BF)+2)-1:0] xf_wr_bank,
     input [       4*($clog2(NUM_BF)+2)-1:0] ld_bank,
-    input [       4*($clog2(NUM_BF)+2)-1:0] ul_bank
+    input [       4*($clog2(NUM_BF)+2)-1:0] ul_bank,
+    input [                   4*NUM_BF-1:0] xf_rd_hit,
+    input [                   4*NUM_BF-1:0] xf_wr_hit
 );
 
   localparam PORTS = 2 * NUM_BF;
@@ -59,6 +61,15 @@ module frs_poly_buf_chk #(
       {{(PORTS * BANK_W - 4 * BANK_W) {1'b0}}, ul_bank}, 4
   ))
   else $error("poly_buf: an unload beat hits one bank twice");
+
+  // so no request is merged with another on its way to the banks
+  a_read_spread :
+  assert property (@(posedge clk) disable iff (!rst_n) xf_rd_en |-> $countones(xf_rd_hit) == PORTS)
+  else $error("poly_buf: transform reads reach fewer banks than ports");
+
+  a_write_spread :
+  assert property (@(posedge clk) disable iff (!rst_n) xf_wr_en |-> $countones(xf_wr_hit) == PORTS)
+  else $error("poly_buf: transform writes reach fewer banks than ports");
 
   a_read_port :
   assert property (@(posedge clk) disable iff (!rst_n)
