@@ -108,9 +108,13 @@ module banks_props #(
 
   // the bank enables show one request per bank, so no request is merged with another
   wire [4*NUM_BF-1:0] rd_hit = u_buf.xf_rd_hit;
+  wire [4*NUM_BF-1:0] wr_hit = u_buf.xf_wr_hit;
 
   a_read_spread :
   assert property (@(posedge clk) $countones(rd_hit) == PORTS);
+
+  a_write_spread :
+  assert property (@(posedge clk) $countones(wr_hit) == PORTS);
 
   c_last_stage :
   cover property (@(posedge clk) rd_stage == LOG_N_MAX - 1 && rd_group != 0);
