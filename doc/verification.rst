@@ -33,6 +33,8 @@ Running the tests
      - the planted faults of ``dv/mutants/mutants.tsv`` against their tests
    * - ``make mutant-proofs``
      - the equivalence proofs of the surviving mutants m08 and m21
+   * - ``make formal``
+     - the proofs of the control properties, described under Formal proofs
 
 ``dv/run_tests.py`` reads the lists, builds the C models into a shared
 library and runs the simulations in parallel. A line of a list names the
@@ -115,6 +117,223 @@ Unit testbenches
    * - dv/unit/dma
      - read and write engines
      - AXI4 memory model and command models
+
+Formal proofs
+-------------
+
+The control properties of the block are proved with SymbiYosys. Yosys reads
+the RTL with ``read_slang``, and each harness under ``dv/formal/props/``
+instantiates the units under proof at the smallest size at which their
+requests collide. Inputs are free except where the interface specification
+restricts them, and a ghost record in the harness follows the jobs or bursts
+in flight. Every property is an assertion of one expression. The same property
+is written as concurrent SVA in the bound checker named below, so it also runs
+in every simulation. Assertions that only tie a ghost record to registers of
+the design are induction invariants and are proved with the properties.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Proof assertions
+     - Checker assertions
+   * - The job and completion queues keep their order and lose or duplicate
+       no entry.
+     - ``queue``: ``a_order``, ``a_kept``, ``a_level``, ``a_flags``
+     - ``frs_queue_chk``: ``a_order``, ``a_count``
+   * - Jobs start in order and one at a time, and every started job gets
+       exactly one completion entry, with its own tag, slot and generation,
+       together with the release of its lock.
+     - ``ctrl``: ``a_start_order``, ``a_cpl_owner``, ``a_release``,
+       ``a_busy``, ``a_queue_level``
+     - ``frs_top_chk``: ``a_start_order``, ``a_cpl_owner``, ``a_release``,
+       ``a_busy``, ``a_level``
+   * - The lock count of each slot equals the number of queued and running
+       jobs that name it.
+     - ``ctrl``: ``a_lock``
+     - ``frs_top_chk``: ``a_lock``
+   * - A commit is refused while the lock count of its slot is not zero.
+     - ``ctrl``: ``a_commit_refused``
+     - ``frs_top_chk``: ``a_commit_refused``, ``frs_slots_chk``:
+       ``a_commit_locked``
+   * - A job is admitted exactly when its slot is valid at submission, with
+       the generation of that moment. While an admitted job waits or runs, its
+       slot stays valid at that generation, and every constant read of the job
+       names its slot.
+     - ``ctrl``: ``a_admit_record``, ``a_queued_generation``,
+       ``a_generation``, ``a_read_slot``
+     - ``frs_top_chk``: the same names
+   * - A job on a slot that was not valid at submission completes two cycles
+       after it starts, or in the first later cycle with room in the
+       completion queue, with status SLOT_INVALID.
+     - ``ctrl``: ``a_invalid_progress``, ``a_invalid_status``
+     - ``frs_top_chk``: the same names
+   * - No two transform, load or unload requests of one cycle go to the same
+       bank, in every stage.
+     - ``banks``: ``a_read``, ``a_write``, ``a_load``, ``a_unload``,
+       ``a_read_spread``, ``a_write_spread``
+     - ``frs_poly_buf_chk``: ``a_xf_read_banks``, ``a_xf_write_banks``,
+       ``a_load_banks``, ``a_unload_banks``, ``a_read_spread``,
+       ``a_write_spread``
+   * - The read engine has at most 16 bursts in flight, counted from the
+       first cycle of AR to RLAST. While stopped the count does not rise, and
+       16 cycles into a stop with no burst left the engine is idle.
+     - ``dma_rd``: ``a_port_limit``, ``a_inflight``, ``a_stop_no_rise``,
+       ``a_drain``
+     - ``frs_dma_rd_chk``: ``a_port_limit``, ``a_inflight_port``,
+       ``a_stop_no_rise``, ``a_drain``, ``a_track_level``
+   * - The write engine has at most 8 bursts in flight, counted from the first
+       cycle of AW to B, and a burst stays queued for W until its last beat is
+       presented. While stopped the count does not rise, and 4 cycles into a
+       stop with no burst left the engine is idle.
+     - ``dma_wr``: ``a_port_limit``, ``a_outstanding``, ``a_released``,
+       ``a_stop_no_rise``, ``a_drain``
+     - ``frs_dma_wr_chk``: ``a_port_limit``, ``a_out_port``, ``a_released``,
+       ``a_stop_no_rise``, ``a_drain``, ``a_plan_drain``
+
+Every proof is complete, by k-induction with the smtbmc engine and Bitwuzla.
+No property rests on a bounded check alone. Each harness also has a cover task
+(``reach``) that shows the interesting cases reachable under its assumptions:
+a full queue, an entry pushed while the watched one is popped, a commit
+refused on a locked slot, a commit on another slot during an admitted job,
+an admitted job at the second generation of its slot, the completion of
+admitted and of refused jobs, the last stage of a transform,
+16 read and 8 write bursts open, and an engine that becomes idle exactly at the
+drain bound, which shows both bounds are tight.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Design under proof
+     - Sizes
+     - Induction depth
+     - Time
+   * - ``queue``
+     - ``frs_queue``
+     - queue depth 2 and 4
+     - 4 and 6
+     - 4 s and 20 s
+   * - ``ctrl``
+     - ``frs_top`` with the units below cut
+     - queue depth 2, four slots, LOG_N_MAX 10, L_MAX 2, NUM_BF 2
+     - 4
+     - 7 s
+   * - ``banks``
+     - ``frs_intt_agen`` feeding ``frs_poly_buf``, banks cut
+     - LOG_N_MAX 10 and 16, each with NUM_BF 2, 4 and 8
+     - 1
+     - 2 s to 22 s each
+   * - ``dma_rd``
+     - ``frs_dma_rd``
+     - LOG_N_MAX 10
+     - 20
+     - 7 s
+   * - ``dma_wr``
+     - ``frs_dma_wr``, beat buffer cut
+     - as built
+     - 4
+     - 3 s
+
+Times are those of one run of ``make formal`` with three proofs in parallel,
+which took 1 minute in all, cover tasks included.
+
+The ``ctrl`` proof reads ``frs_top`` with the derivation engine, both bus
+engines, the transform engine, Garner, reconstruction, the packer, the two
+phase engines of the sequencer and every RAM wrapper replaced by free outputs.
+The register block, the queues, the slots and the job flow of the sequencer
+are kept. The cut units can then do anything, which only widens the
+behaviour, so every property is proved for every behaviour of the datapath.
+The transform depth of the ``banks`` proof does not matter, because the
+addresses of a smaller N are those of the largest with the upper group bits
+at zero. The shipped queue depth of 16 is reached through the ``DEPTH``
+parameter of ``frs_queue``, whose default is unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption
+     - Reason
+   * - reset in the first cycle
+     - the block is reset at power-up, and reset is free after it
+   * - a queue is pushed only when not full and popped only when not empty
+     - the register block and the sequencer look at the flags first
+       (``a_jq_push`` and its neighbours in ``frs_queue_chk``)
+   * - the cut derivation engine is busy from ``dv_start`` to ``dv_done`` and
+       raises ``dv_done`` only for a started commit
+     - the contract of ``frs_derive_chk``
+   * - the transform stage is below LOG_N_MAX and beat addresses are multiples
+       of four words
+     - the transform controller counts stages up to log N - 1, and the bus
+       engines move whole beats
+   * - read commands are whole beats of 64 to 2^LOG_N_MAX words, and write
+       commands are not empty, both at beat-aligned addresses
+     - ``a_rd_shape`` and ``a_wr_shape`` of ``frs_seq_chk``
+   * - the slave returns R beats only for bursts it accepted, and B only for
+       a burst whose address and last beat it has taken
+     - the AXI4 protocol
+
+The AXI4-Lite port, the bus slave's ready and data signals, the stop input
+of the engines and the load limit are otherwise free. Not proved: that an
+admitted job completes (the engines that finish it are cut), the time an
+engine takes to drain after the slave has answered it apart from the bounds
+above, and the datapath.
+
+``make formal`` runs the sixteen tasks, three at a time (``FORMAL_JOBS``),
+each in ``$(BUILD)/formal/<proof>.<task>`` with its log next to it. The
+``expect`` option of each task makes sby exit non-zero when a proof fails,
+stays undecided or reaches its time-out, and the target then fails and
+prints the failed assertions. It also fails at once when sby or Yosys is
+missing.
+
+Each property was shown to fail once, on a copy of the tree with a planted
+fault that was not kept. The task was run as a bounded check (depth 12 to
+30), so that the failure comes with a trace from reset rather than as an
+induction step. Where an induction invariant failed first, the run was
+repeated without it to show the property itself fail.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Planted fault
+     - Proof
+     - First failed assertion
+   * - ``frs_fifo`` does not advance the read pointer on a pop with a push
+     - ``queue`` at depth 2
+     - ``a_pointers`` and ``a_stored`` at step 4, ``a_order`` at step 4
+       without them
+   * - the sequencer goes from ``S_CPL`` back to ``S_CHECK``, so a job is
+       completed twice
+     - ``ctrl``
+     - ``a_busy`` at step 7, ``a_cpl_owner`` at step 8 without the
+       invariants
+   * - the lock count misses a release that meets an admission
+     - ``ctrl``
+     - ``a_lock`` of slot 0 at step 7
+   * - a commit is accepted whatever the lock count
+     - ``ctrl``
+     - ``a_commit_refused`` at step 5, ``a_generation`` at step 10 without it
+   * - constant reads name the slot of the queue head, not of the running job
+     - ``ctrl``
+     - ``a_read_slot`` at step 5
+   * - a job that fails its checks passes through ``S_DRAIN``
+     - ``ctrl``
+     - ``a_invalid_progress`` at step 6
+   * - the bank parity leaves out the lowest row bit
+     - ``banks`` at NUM_BF 2, 4 and 8
+     - ``a_read`` or ``a_write`` and the spread assertions at step 1
+   * - the read engine takes a burst with 16 in flight
+     - ``dma_rd``
+     - ``a_inflight`` at step 22
+   * - the read engine keeps its return queue on a stop
+     - ``dma_rd``
+     - ``a_drain`` at step 20
+   * - the write engine takes a burst with 8 in flight
+     - ``dma_wr``
+     - ``a_outstanding`` at step 19
+   * - the write engine keeps its planned bursts on a stop
+     - ``dma_wr``
+     - ``a_stop_clears`` at step 9, ``a_drain`` at step 9 without it
 
 Mutants
 -------

@@ -13,6 +13,7 @@ reach
 reach: mode cover
 reach: depth 2
 expect pass
+reach: vcd off
 timeout 300
 
 [engines]

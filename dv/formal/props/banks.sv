@@ -4,19 +4,19 @@ module banks_props #(
     parameter LOG_N_MAX = 10,
     parameter NUM_BF    = 2
 ) (
-    input                                 clk,
-    input                                 rst_n,
-    input  [             `FRS_LOGN_W-1:0] rd_stage,
-    input  [LOG_N_MAX-2-$clog2(NUM_BF):0] rd_group,
-    input  [             `FRS_LOGN_W-1:0] wr_stage,
-    input  [LOG_N_MAX-2-$clog2(NUM_BF):0] wr_group,
-    input                                 ld_valid,
-    input  [               LOG_N_MAX-1:0] ld_addr,
-    input                                 ul_rd_en,
-    input  [               LOG_N_MAX-1:0] ul_rd_addr,
-    input                                 xf_half,
-    input                                 ld_half,
-    input                                 ul_half
+    input                                clk,
+    input                                rst_n,
+    input [             `FRS_LOGN_W-1:0] rd_stage,
+    input [LOG_N_MAX-2-$clog2(NUM_BF):0] rd_group,
+    input [             `FRS_LOGN_W-1:0] wr_stage,
+    input [LOG_N_MAX-2-$clog2(NUM_BF):0] wr_group,
+    input                                ld_valid,
+    input [               LOG_N_MAX-1:0] ld_addr,
+    input                                ul_rd_en,
+    input [               LOG_N_MAX-1:0] ul_rd_addr,
+    input                                xf_half,
+    input                                ld_half,
+    input                                ul_half
 );
 
   localparam PORTS = 2 * NUM_BF;
@@ -78,8 +78,8 @@ module banks_props #(
 
   wire [PORTS*BANK_W-1:0] rd_bank = u_buf.xf_rd_bank;
   wire [PORTS*BANK_W-1:0] wr_bank = u_buf.xf_wr_bank;
-  wire [ 4*BANK_W-1:0] ld_bank = u_buf.ld_bank;
-  wire [ 4*BANK_W-1:0] ul_bank = u_buf.ul_bank;
+  wire [4*BANK_W-1:0] ld_bank = u_buf.ld_bank;
+  wire [4*BANK_W-1:0] ul_bank = u_buf.ul_bank;
 
   // every pair of requests of one cycle goes to two banks
   genvar a;

@@ -3,30 +3,30 @@
 module ctrl_props #(
     parameter DEPTH = 2
 ) (
-    input                       clk,
-    input                       rst_n,
-    input                       s_axil_awvalid,
-    input  [  `FRS_AXIL_AW-1:0] s_axil_awaddr,
-    input  [               2:0] s_axil_awprot,
-    input                       s_axil_wvalid,
-    input  [  `FRS_AXIL_DW-1:0] s_axil_wdata,
-    input  [`FRS_AXIL_DW/8-1:0] s_axil_wstrb,
-    input                       s_axil_bready,
-    input                       s_axil_arvalid,
-    input  [  `FRS_AXIL_AW-1:0] s_axil_araddr,
-    input  [               2:0] s_axil_arprot,
-    input                       s_axil_rready,
-    input                       m_axi_arready,
-    input                       m_axi_rvalid,
-    input  [   `FRS_AXI_DW-1:0] m_axi_rdata,
-    input  [               1:0] m_axi_rresp,
-    input                       m_axi_rlast,
-    input  [               3:0] m_axi_rid,
-    input                       m_axi_awready,
-    input                       m_axi_wready,
-    input                       m_axi_bvalid,
-    input  [               1:0] m_axi_bresp,
-    input  [               3:0] m_axi_bid
+    input                      clk,
+    input                      rst_n,
+    input                      s_axil_awvalid,
+    input [  `FRS_AXIL_AW-1:0] s_axil_awaddr,
+    input [               2:0] s_axil_awprot,
+    input                      s_axil_wvalid,
+    input [  `FRS_AXIL_DW-1:0] s_axil_wdata,
+    input [`FRS_AXIL_DW/8-1:0] s_axil_wstrb,
+    input                      s_axil_bready,
+    input                      s_axil_arvalid,
+    input [  `FRS_AXIL_AW-1:0] s_axil_araddr,
+    input [               2:0] s_axil_arprot,
+    input                      s_axil_rready,
+    input                      m_axi_arready,
+    input                      m_axi_rvalid,
+    input [   `FRS_AXI_DW-1:0] m_axi_rdata,
+    input [               1:0] m_axi_rresp,
+    input                      m_axi_rlast,
+    input [               3:0] m_axi_rid,
+    input                      m_axi_awready,
+    input                      m_axi_wready,
+    input                      m_axi_bvalid,
+    input [               1:0] m_axi_bresp,
+    input [               3:0] m_axi_bid
 );
 
   localparam TAG_W = `FRS_TAG_W;
@@ -108,29 +108,29 @@ module ctrl_props #(
   defparam u_top.u_queue.DEPTH = DEPTH;
 
   // signals between the units
-  wire                     jq_push = u_top.jq_push;
-  wire [  `FRS_DESC_W-1:0] jq_push_desc = u_top.jq_push_desc;
-  wire                     jq_pop = u_top.jq_pop;
-  wire [  `FRS_DESC_W-1:0] jq_head = u_top.jq_head;
-  wire                     cq_push = u_top.cq_push;
-  wire                     cq_full = u_top.cq_full;
-  wire [   `FRS_CPL_W-1:0] cq_entry = u_top.cq_push_entry;
-  wire                     rel_valid = u_top.rel_valid;
-  wire [       SLOT_W-1:0] rel_slot = u_top.rel_slot;
-  wire                     run_busy = u_top.run_busy;
-  wire [          4*2-1:0] slot_state = u_top.slot_state;
-  wire [      4*GEN_W-1:0] slot_gen = u_top.slot_gen;
-  wire [     4*LOCK_W-1:0] slot_lock = u_top.slot_lock;
-  wire                     cm_en = u_top.cm_en;
-  wire [       SLOT_W-1:0] cm_slot = u_top.cm_slot;
-  wire                     cm_ok = u_top.cm_ok;
-  wire                     jr_en = u_top.jr_en;
-  wire [       SLOT_W-1:0] jr_slot = u_top.jr_slot;
-  wire                     dv_start = u_top.dv_start;
-  wire                     dv_busy = u_top.dv_busy;
-  wire                     dv_done = u_top.dv_done;
+  wire                   jq_push = u_top.jq_push;
+  wire [`FRS_DESC_W-1:0] jq_push_desc = u_top.jq_push_desc;
+  wire                   jq_pop = u_top.jq_pop;
+  wire [`FRS_DESC_W-1:0] jq_head = u_top.jq_head;
+  wire                   cq_push = u_top.cq_push;
+  wire                   cq_full = u_top.cq_full;
+  wire [ `FRS_CPL_W-1:0] cq_entry = u_top.cq_push_entry;
+  wire                   rel_valid = u_top.rel_valid;
+  wire [     SLOT_W-1:0] rel_slot = u_top.rel_slot;
+  wire                   run_busy = u_top.run_busy;
+  wire [        4*2-1:0] slot_state = u_top.slot_state;
+  wire [    4*GEN_W-1:0] slot_gen = u_top.slot_gen;
+  wire [   4*LOCK_W-1:0] slot_lock = u_top.slot_lock;
+  wire                   cm_en = u_top.cm_en;
+  wire [     SLOT_W-1:0] cm_slot = u_top.cm_slot;
+  wire                   cm_ok = u_top.cm_ok;
+  wire                   jr_en = u_top.jr_en;
+  wire [     SLOT_W-1:0] jr_slot = u_top.jr_slot;
+  wire                   dv_start = u_top.dv_start;
+  wire                   dv_busy = u_top.dv_busy;
+  wire                   dv_done = u_top.dv_done;
 
-  reg                      init = 1'b1;
+  reg                    init = 1'b1;
 
   always @(posedge clk) begin
     init <= 1'b0;
@@ -163,13 +163,13 @@ module ctrl_props #(
   };
 
   // jobs accepted and not started, oldest first, and the running job
-  reg  [DEPTH*REC_W-1:0] queued_reg;
-  reg  [DEPTH*REC_W-1:0] queued_next;
-  reg  [      CNT_W-1:0] count_reg;
-  reg  [      CNT_W-1:0] count_left;
-  reg                    running_reg;
-  reg  [      REC_W-1:0] run_reg;
-  reg  [            1:0] age_reg;
+  reg [DEPTH*REC_W-1:0] queued_reg;
+  reg [DEPTH*REC_W-1:0] queued_next;
+  reg [CNT_W-1:0] count_reg;
+  reg [CNT_W-1:0] count_left;
+  reg running_reg;
+  reg [REC_W-1:0] run_reg;
+  reg [1:0] age_reg;
 
   integer i;
 
@@ -278,20 +278,22 @@ module ctrl_props #(
   // generation of an admitted job, queued and running
   generate
     for (s = 0; s < DEPTH; s = s + 1) begin : g_queued
-      wire [REC_W-1:0] rec = queued_reg[s*REC_W+:REC_W];
+      wire [ REC_W-1:0] rec = queued_reg[s*REC_W+:REC_W];
       wire [SLOT_W-1:0] slot = rec[R_SLOT+:SLOT_W];
 
       a_queued_generation :
       assert property (@(posedge clk)
-        !rst_n || s >= count_reg || !rec[R_ADMIT] || (slot_state[slot*2+:2] == `FRS_SLOT_VALID
-          && slot_gen[slot*GEN_W+:GEN_W] == rec[R_GEN+:GEN_W]));
+        !rst_n || s >= count_reg || !rec[R_ADMIT] || (slot_state[slot*2+:2] ==
+      `FRS_SLOT_VALID
+      && slot_gen[slot*GEN_W+:GEN_W] == rec[R_GEN+:GEN_W]));
     end
   endgenerate
 
   a_generation :
   assert property (@(posedge clk)
-    !rst_n || !running_reg || !run_admit || (slot_state[run_slot*2+:2] == `FRS_SLOT_VALID
-      && slot_gen[run_slot*GEN_W+:GEN_W] == run_gen));
+    !rst_n || !running_reg || !run_admit || (slot_state[run_slot*2+:2] ==
+  `FRS_SLOT_VALID
+  && slot_gen[run_slot*GEN_W+:GEN_W] == run_gen));
 
   a_read_slot :
   assert property (@(posedge clk) !rst_n || !jr_en || !running_reg || jr_slot == run_slot);
@@ -310,7 +312,7 @@ module ctrl_props #(
   // induction invariants that tie the records to the queue and the sequencer
   wire [PTR_W-1:0] rd_ptr = u_top.u_queue.u_job_fifo.rd_ptr_reg;
   wire [PTR_W-1:0] wr_ptr = u_top.u_queue.u_job_fifo.wr_ptr_reg;
-  wire [PTR_W:0] end_sum = {1'b0, rd_ptr} + count_reg[PTR_W:0];
+  wire [  PTR_W:0] end_sum = {1'b0, rd_ptr} + count_reg[PTR_W:0];
 
   a_queue_level :
   assert property (@(posedge clk)

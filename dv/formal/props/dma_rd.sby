@@ -8,6 +8,7 @@ prove: depth 20
 reach: mode cover
 reach: depth 40
 expect pass
+reach: vcd off
 timeout 600
 
 [engines]

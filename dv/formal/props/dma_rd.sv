@@ -4,23 +4,23 @@ module dma_rd_props #(
     parameter LOG_N_MAX = 10,
     parameter DRAIN     = 16
 ) (
-    input                     clk,
-    input                     rst_n,
-    input                     m_axi_arready,
-    input                     m_axi_rvalid,
-    input  [ `FRS_AXI_DW-1:0] m_axi_rdata,
-    input  [             1:0] m_axi_rresp,
-    input                     m_axi_rlast,
-    input  [             3:0] m_axi_rid,
-    input                     cmd_valid,
-    input  [ `FRS_AXI_AW-1:0] cmd_addr,
-    input  [            16:0] cmd_words,
-    input  [            35:0] cmd_q,
-    input                     cmd_dest,
-    input                     cmd_half,
-    input  [  `FRS_LVL_W-1:0] cmd_row,
-    input  [            16:0] load_limit,
-    input                     stop
+    input                   clk,
+    input                   rst_n,
+    input                   m_axi_arready,
+    input                   m_axi_rvalid,
+    input [`FRS_AXI_DW-1:0] m_axi_rdata,
+    input [            1:0] m_axi_rresp,
+    input                   m_axi_rlast,
+    input [            3:0] m_axi_rid,
+    input                   cmd_valid,
+    input [`FRS_AXI_AW-1:0] cmd_addr,
+    input [           16:0] cmd_words,
+    input [           35:0] cmd_q,
+    input                   cmd_dest,
+    input                   cmd_half,
+    input [ `FRS_LVL_W-1:0] cmd_row,
+    input [           16:0] load_limit,
+    input                   stop
 );
 
   wire m_axi_arvalid;
@@ -127,8 +127,7 @@ module dma_rd_props #(
 
   // once stopped and answered, the engine is idle within DRAIN cycles
   a_drain :
-  assert property (@(posedge clk)
-    !rst_n || stop_age_reg < DRAIN || inflight != 5'd0 || idle);
+  assert property (@(posedge clk) !rst_n || stop_age_reg < DRAIN || inflight != 5'd0 || idle);
 
   // induction invariants: a stop clears the issue side at once, the beat pipeline within three
   // cycles and one return queue entry a cycle

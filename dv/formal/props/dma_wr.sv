@@ -3,22 +3,22 @@
 module dma_wr_props #(
     parameter DRAIN = 4
 ) (
-    input                     clk,
-    input                     rst_n,
-    input                     m_axi_awready,
-    input                     m_axi_wready,
-    input                     m_axi_bvalid,
-    input  [             1:0] m_axi_bresp,
-    input  [             3:0] m_axi_bid,
-    input                     cmd_valid,
-    input  [ `FRS_AXI_AW-1:0] cmd_addr,
-    input  [            17:0] cmd_beats,
-    input                     cmd_src,
-    input                     ul_valid,
-    input  [4*`FRS_RES_W-1:0] ul_data,
-    input                     pk_valid,
-    input  [ `FRS_AXI_DW-1:0] pk_data,
-    input                     stop
+    input                    clk,
+    input                    rst_n,
+    input                    m_axi_awready,
+    input                    m_axi_wready,
+    input                    m_axi_bvalid,
+    input [             1:0] m_axi_bresp,
+    input [             3:0] m_axi_bid,
+    input                    cmd_valid,
+    input [ `FRS_AXI_AW-1:0] cmd_addr,
+    input [            17:0] cmd_beats,
+    input                    cmd_src,
+    input                    ul_valid,
+    input [4*`FRS_RES_W-1:0] ul_data,
+    input                    pk_valid,
+    input [ `FRS_AXI_DW-1:0] pk_data,
+    input                    stop
 );
 
   wire       m_axi_awvalid;

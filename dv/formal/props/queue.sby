@@ -11,6 +11,7 @@ depth4: depth 6
 reach: mode cover
 reach: depth 12
 expect pass
+reach: vcd off
 timeout 300
 
 [engines]

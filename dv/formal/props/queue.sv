@@ -5,33 +5,33 @@ module queue_watch #(
     parameter DEPTH = 4,
     parameter PTR_W = 2
 ) (
-    input                         clk,
-    input                         rst_n,
-    input                         pick,
-    input                         push,
-    input  [           WIDTH-1:0] push_data,
-    input                         full,
-    input                         pop,
-    input  [           WIDTH-1:0] head,
-    input                         empty,
-    input  [`FRS_QUEUE_CNT_W-1:0] level,
-    input  [     DEPTH*WIDTH-1:0] mem,
-    input  [           PTR_W-1:0] rd_ptr,
-    input  [           PTR_W-1:0] wr_ptr,
-    output reg                    armed,
-    output reg                    passed
+    input                             clk,
+    input                             rst_n,
+    input                             pick,
+    input                             push,
+    input      [           WIDTH-1:0] push_data,
+    input                             full,
+    input                             pop,
+    input      [           WIDTH-1:0] head,
+    input                             empty,
+    input      [`FRS_QUEUE_CNT_W-1:0] level,
+    input      [     DEPTH*WIDTH-1:0] mem,
+    input      [           PTR_W-1:0] rd_ptr,
+    input      [           PTR_W-1:0] wr_ptr,
+    output reg                        armed,
+    output reg                        passed
 );
 
   localparam CNT_W = `FRS_QUEUE_CNT_W;
 
-  reg [CNT_W-1:0] count;
-  reg [WIDTH-1:0] watch_data;
-  reg [CNT_W-1:0] ahead;
+  reg  [CNT_W-1:0] count;
+  reg  [WIDTH-1:0] watch_data;
+  reg  [CNT_W-1:0] ahead;
 
-  wire [PTR_W:0] slot_sum = {1'b0, rd_ptr} + ahead[PTR_W:0];
-  wire [PTR_W:0] slot = (slot_sum >= DEPTH) ? slot_sum - DEPTH : slot_sum;
-  wire [PTR_W:0] end_sum = {1'b0, rd_ptr} + count[PTR_W:0];
-  wire [PTR_W:0] end_slot = (end_sum >= DEPTH) ? end_sum - DEPTH : end_sum;
+  wire [  PTR_W:0] slot_sum = {1'b0, rd_ptr} + ahead[PTR_W:0];
+  wire [  PTR_W:0] slot = (slot_sum >= DEPTH) ? slot_sum - DEPTH : slot_sum;
+  wire [  PTR_W:0] end_sum = {1'b0, rd_ptr} + count[PTR_W:0];
+  wire [  PTR_W:0] end_slot = (end_sum >= DEPTH) ? end_sum - DEPTH : end_sum;
 
   // entries pushed and not popped, and one watched entry
   always @(posedge clk) begin
