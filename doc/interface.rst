@@ -535,7 +535,18 @@ Commit checks, in order of precedence:
      - a derived inverse multiplied by its operand is not 1
    
 The limb checks run for i from 0 to L_s - 1, and the failure reported is the
-one with the lowest limb, and within a limb the lowest code. A commit of
+one with the lowest limb, and within a limb the lowest code.
+
+The moduli are not tested for primality. Once checks 3 to 5 pass, psi_i has
+order 2N modulo every prime factor of q_i, so the transform of this
+specification is defined and invertible, and psi_i^-1 = psi_i^(2N-1) and
+N^-1 = q_i - (q_i - 1)/N exist and are exact. The inverse of q_j modulo q_i
+for j < i is derived as q_j^(q_i - 2) mod q_i, which is the inverse whenever
+q_i is prime. For a composite q_i the commit fails with INVERSE at limb i
+unless that power is an inverse of q_j for every j < i. A composite q_0 is
+never the modulus of such an inverse, so a slot whose only composite modulus
+is q_0 commits VALID, and its jobs produce the results specified below, which
+are well defined because every pair of moduli is then coprime. A commit of
 slot s at L_s = 24 ends within 50,000 cycles of its COMMIT write even when
 the three other slots are committed just before it.
 
