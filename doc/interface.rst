@@ -545,8 +545,9 @@ for j < i is derived as q_j^(q_i - 2) mod q_i, which is the inverse whenever
 q_i is prime. For a composite q_i the commit fails with INVERSE at limb i
 unless that power is an inverse of q_j for every j < i. A composite q_0 is
 never the modulus of such an inverse, so a slot whose only composite modulus
-is q_0 commits VALID, and its jobs produce the results specified below, which
-are well defined because every pair of moduli is then coprime. A commit of
+is q_0 commits VALID when no other check fails. Every pair of moduli of a
+VALID slot is coprime, because each pair inverse was multiplied back, so the
+results specified below are defined for its jobs. A commit of
 slot s at L_s = 24 ends within 50,000 cycles of its COMMIT write even when
 the three other slots are committed just before it.
 
