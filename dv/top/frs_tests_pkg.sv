@@ -1570,6 +1570,7 @@ package frs_tests_pkg;
         "word_boundaries": test_word_boundaries();
         "abort_at_end": test_abort_at_end();
         "random_faults": test_random_faults(30);
+        "stream": frs_stream_pkg::run_stream(tb, axil.vif, mem, log_n_max, l_max, num_bf);
         default: tb_fail($sformatf("unknown test %s", name));
       endcase
     endtask
