@@ -82,6 +82,94 @@ reset in mid-traffic, random traffic, and the builds with NUM_BF 2 and 4,
 LOG_N_MAX 12 with L_MAX 6, and LOG_N_MAX 10 with L_MAX 2. The measured
 figures of the README come from the ``MEASURE`` lines these tests print.
 
+Stream test
+-----------
+
+The stream test (``+test=stream``) runs a long random sequence on all four
+slots from one thread of register accesses. Jobs use both input modes, every
+level from 1 to the slot's L_s, and slots of logN 10 to 12 with L_s up to
+L_MAX, within the limits of the build. A slot is recommitted by writing its new
+shadow while its old jobs are still queued or running, holding back new jobs
+on it, and writing COMMIT once the last of them has been popped. Some shadows
+fail a commit check, so later jobs on the slot complete with SLOT_INVALID. In
+between, the test writes COMMIT to locked and committing slots, shadow
+registers of committing slots, SUBMIT three cycles after a COMMIT and COMMIT
+right after a SUBMIT on the same slot, and ABORT with the tag of a running or
+queued job or of no job. Of the jobs submitted on a VALID slot, about one in
+five meets a SLVERR or DECERR on a read or write burst, one in ten an input
+word out of range and one in five an ABORT. A few jobs do not fit their slot
+and must complete with BAD_JOB. The memory
+latencies and ready rates change at random. Once or twice per run the
+completion queue is not popped until it is full and a job waits for room,
+and the job queue is then filled until SUBMIT is refused.
+
+Each job is predicted when its SUBMIT is accepted, from the slot state and
+generation the test expects at that moment, and an OK job is checked word by
+word against the model made from the constants of that generation. Entries
+must arrive in submission order with the tag, slot, generation, status,
+channel and response predicted. Outcomes that depend on timing the testbench
+cannot see are resolved from the bus traffic of each job, taken from the
+handshakes at the memory port:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Outcome required
+   * - ABORT of a job with traffic both before and after the write
+     - ABORTED
+   * - ABORT of a job queued behind a job with traffic after the write
+     - no effect
+   * - any other ABORT of a job
+     - ABORTED or the job's own outcome
+   * - SUBMIT on a committing slot that still reads PENDING or DERIVING
+       afterwards
+     - SLOT_INVALID with the old generation
+   * - SUBMIT on a slot whose commit ended close to the write
+     - SLOT_INVALID with the old generation, or the outcome under the new
+       generation
+   * - COMMIT less than 200 cycles after the SUBMIT of an OK job on the slot
+     - SLVERR
+   * - COMMIT or shadow write while the slot reads PENDING or DERIVING
+       afterwards, or while IRQ_STATUS.COMMIT shows that no commit has ended
+     - SLVERR, and a read-back shows the register unchanged
+
+A lock count read at any time must lie between the number of jobs on the
+slot that cannot yet have written their entry and the number not yet popped.
+A job cannot have written its entry if it is the 17th or later not yet popped,
+or if it or a job ahead of it has bus traffic after the read. While the
+completion queue is full and a job waits for room, QUEUE_STATUS and every
+lock count are checked exactly. The run ends by draining both queues and
+checking that every slot has settled with the predicted state, generation,
+SLOT_FAIL and SLOT_INFO.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plusarg
+     - Default
+     - Meaning
+   * - ``+stream_jobs=N``
+     - 100
+     - accepted jobs before the final drain
+   * - ``+stream_log_n=N``
+     - 12
+     - largest logN of a slot, at most LOG_N_MAX
+   * - ``+stream_levels=N``
+     - 24
+     - largest L_s of a slot, at most L_MAX
+   * - ``+stream_case=composite``
+     - 
+     - instead of the stream, commit a composite q_0 and then a composite q_1
+       at N = 2^10 against the verdict of the model
+
+Composite moduli are committed only in the directed case. The interface
+specification does not say which inverses are derived or how. The model tests
+the inverses of N and psi_i by Fermat's little theorem, which fails for the
+composite moduli it makes, and expects INVERSE, but the block commits a
+composite q_0 as VALID. The case ``stream_composite`` fails for that reason
+and is listed in ``dv/known_failures.txt``.
+
 Unit testbenches
 ----------------
 

@@ -168,11 +168,12 @@ package frs_stream_pkg;
       end
       if (valid_only || chance(75))
         return params;
-      case ($urandom_range(4))
+      // Composite moduli are left to the directed case composite, since the
+      // specification leaves open which inverses a commit checks.
+      case ($urandom_range(3))
         0: frs_m_params_set_cfg(params, chance(50) ? 9 : log_n_max + 1, lvl, 1);
         1: frs_m_params_set_cfg(params, log_n, chance(50) ? 0 : l_max + 1, 0);
-        2: void'(frs_m_params_set_composite(params, $urandom_range(lvl - 1)));
-        3: begin
+        2: begin
           int limb = $urandom_range(lvl - 1);
           frs_m_params_set_limb(params, limb, frs_m_params_q(params, limb),
                                 frs_m_params_psi(params, limb) + 1);
@@ -446,7 +447,7 @@ package frs_stream_pkg;
       return job;
     endfunction
 
-    function void allow_normal(frs_stream_job job, int params, int unsigned gen);
+    function void allow_normal(frs_stream_job job, int unsigned gen);
       if (job.bad) begin
         job.allow(frs_c_st_bad_job(), gen);
         return;
@@ -483,12 +484,19 @@ package frs_stream_pkg;
     task submit_one(int s, bit quick, bit allow_fault, output frs_stream_job job,
                     output bit accepted);
       frs_stream_slot sl = slots[s];
+      job = build_job(s, job_params_for(s), quick, allow_fault && sl.valid && !sl.committing);
+      stage_job(job);
+      submit_staged(job, accepted);
+    endtask
+
+    // Writes SUBMIT for a job already staged and records the completions the
+    // specification allows for it.
+    task submit_staged(frs_stream_job job, output bit accepted);
+      frs_stream_slot sl = slots[job.slot];
       logic [1:0] resp;
       int unsigned old_gen = sl.gen;
       bit was_committing = sl.committing;
       bit still_committing;
-      job = build_job(s, job_params_for(s), quick, allow_fault && sl.valid && !sl.committing);
-      stage_job(job);
       axil.write(frs_r_submit(), 1, resp);
       job.submit_cycle = axil.write_cycle;
       accepted = resp === 2'd0;
@@ -506,17 +514,17 @@ package frs_stream_pkg;
       flight.push_back(job);
 
       if (was_committing) begin
-        observe(s, still_committing);
+        observe(job.slot, still_committing);
         if (still_committing || sl.next_code != 0) begin
           job.allow(frs_c_st_slot_invalid(), old_gen);
         end else begin
           // the commit ended close to the SUBMIT, and either order is possible
           job.allow(frs_c_st_slot_invalid(), old_gen);
-          allow_normal(job, sl.params, sl.gen);
+          allow_normal(job, sl.gen);
           count_either_commit++;
         end
       end else if (sl.valid) begin
-        allow_normal(job, sl.params, sl.gen);
+        allow_normal(job, sl.gen);
       end else begin
         job.allow(frs_c_st_slot_invalid(), sl.gen);
       end
@@ -636,21 +644,28 @@ package frs_stream_pkg;
       committers++;
       sl.next_params = frs_m_params_copy(sl.shadow_params);
       sl.next_code = frs_m_commit_check(sl.next_params, log_n_max, l_max, sl.next_limb);
-      $display("%0d: slot %0d commit of logN %0d L %0d signed %0d, expected code %0d", tb.cycle, s,
-               frs_m_params_log_n(sl.next_params), frs_m_params_lvl(sl.next_params),
-               frs_m_params_signed(sl.next_params), sl.next_code);
+      $display("%0d: slot %0d commit of logN %0d L %0d signed %0d, expected code %0d limb %0d",
+               tb.cycle, s, frs_m_params_log_n(sl.next_params), frs_m_params_lvl(sl.next_params),
+               frs_m_params_signed(sl.next_params), sl.next_code, sl.next_limb);
     endtask
 
-    // COMMIT of a slot with no job left in flight, which must be accepted, then
-    // a SUBMIT on it a few cycles later in half the cases
+    // COMMIT of a slot with no job left in flight, which must be accepted, and
+    // in half the cases a SUBMIT on it staged before and written right after
     task commit_free_slot(int s);
       frs_stream_slot sl = slots[s];
       frs_stream_job job;
+      bit race = chance(50);
       bit accepted;
       bit still_committing;
       int unsigned data;
       longint unsigned commit_cycle;
       logic [1:0] resp;
+      if (race) begin
+        int limb;
+        int code = frs_m_commit_check(sl.shadow_params, log_n_max, l_max, limb);
+        job = build_job(s, code == 0 ? sl.shadow_params : -1, 0, 0);
+        stage_job(job);
+      end
       if (committers == 0) begin
         reg_write(frs_r_irq_status(), frs_v_irq_commit());
         commit_owner = s;
@@ -660,13 +675,16 @@ package frs_stream_pkg;
       axil.write(frs_r_commit(), s, resp);
       commit_cycle = axil.write_cycle;
       tb_check(resp === 2'd0, $sformatf("COMMIT of slot %0d with no job answered %0d", s, resp));
-      if (resp !== 2'd0)
+      if (resp !== 2'd0) begin
+        if (race && job.model >= 0)
+          frs_m_job_free(job.model);
         return;
+      end
       start_commit(s);
       sl.hold = 0;
 
-      if (chance(50)) begin
-        submit_one(s, 0, 0, job, accepted);
+      if (race) begin
+        submit_staged(job, accepted);
         if (accepted) begin
           count_race_commit_first++;
           $display("%0d: SUBMIT %0d cycles after the COMMIT of slot %0d", tb.cycle,
@@ -843,10 +861,13 @@ package frs_stream_pkg;
       $display("%0d: completion queue drained again", tb.cycle);
     endtask
 
-    // mostly slots that can run jobs, never one held for a commit unless all are
+    // Mostly slots that can run jobs, and seldom one held for a commit, whose
+    // jobs then run with the old constants under a new shadow.
     function int pick_slot();
       int s = $urandom_range(3);
       bit runnable_only = chance(75);
+      if (chance(10))
+        return s;
       for (int k = 0; k < 4; k++) begin
         if (!slots[s].hold && (!runnable_only || (slots[s].valid && !slots[s].committing)))
           return s;
@@ -886,10 +907,16 @@ package frs_stream_pkg;
 
       // aborts of running jobs, and now and then of queued ones
       foreach (flight[i])
-        if (flight[i].fault == FAULT_ABORT && !flight[i].abort_sent &&
-            (flight[i].first_traffic != 0 || chance(2))) begin
-          repeat ($urandom_range(400)) @(posedge tb.clk);
-          send_abort(flight[i]);
+        if (flight[i].fault == FAULT_ABORT && !flight[i].abort_sent) begin
+          frs_stream_job target = flight[i];
+          longint unsigned start = tb.cycle;
+          if (target.first_traffic == 0 && chance(40))
+            while (target.first_traffic == 0 && tb.cycle - start < 500_000)
+              repeat (8) @(posedge tb.clk);
+          if (target.first_traffic != 0 || chance(10)) begin
+            repeat ($urandom_range(1500)) @(posedge tb.clk);
+            send_abort(target);
+          end
           break;
         end
 
@@ -949,6 +976,22 @@ package frs_stream_pkg;
       tb_check(status == 0, $sformatf("QUEUE_STATUS %h at the end", status));
       reg_expect(frs_r_cpl_info(), 0, "CPL_INFO at the end");
       reg_write_expect(frs_r_cpl_pop(), 0, 2'd2, "CPL_POP of the empty queue at the end");
+    endtask
+
+    // a composite modulus at limb 0 and at limb 1, committed alone at N = 2^10,
+    // against the verdict of the model
+    task run_composite();
+      for (int limb = 0; limb < 2 && limb < l_max; limb++) begin
+        int params = frs_m_params_new(10, l_max < 3 ? l_max : 3, 1, SIZES_MIXED, 300 + limb);
+        int code;
+        int fail_limb;
+        tb_check(frs_m_params_set_composite(params, limb) == 0,
+                 $sformatf("the model found no composite modulus for limb %0d", limb));
+        code = frs_m_commit_check(params, log_n_max, l_max, fail_limb);
+        $display("composite q_%0d = %0d, psi %0d: the model expects code %0d limb %0d", limb,
+                 frs_m_params_q(params, limb), frs_m_params_psi(params, limb), code, fail_limb);
+        setup_slot(limb, params);
+      end
     endtask
 
     task run_stream();
@@ -1018,8 +1061,12 @@ package frs_stream_pkg;
   task automatic run_stream(virtual frs_tb_if tb, virtual frs_axil_if axil_bus,
                             virtual frs_axi_mem mem, int log_n_max, int l_max, int num_bf);
     frs_stream_test test = new(tb, axil_bus, mem, log_n_max, l_max, num_bf);
+    string name;
     test.mem_defaults();
-    test.run_stream();
+    if ($value$plusargs("stream_case=%s", name) && name == "composite")
+      test.run_composite();
+    else
+      test.run_stream();
   endtask
 
 endpackage
