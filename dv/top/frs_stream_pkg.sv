@@ -91,6 +91,7 @@ package frs_stream_pkg;
     int unsigned count_abort_either;
     int unsigned count_stalls;
     int unsigned count_either_commit;
+    int unsigned count_under_new_shadow;
 
     function new(virtual frs_tb_if tb, virtual frs_axil_if axil_bus, virtual frs_axi_mem mem,
                  int log_n_max, int l_max, int num_bf);
@@ -524,6 +525,8 @@ package frs_stream_pkg;
           count_either_commit++;
         end
       end else if (sl.valid) begin
+        if (sl.hold)
+          count_under_new_shadow++;
         allow_normal(job, sl.gen);
       end else begin
         job.allow(frs_c_st_slot_invalid(), sl.gen);
@@ -772,6 +775,7 @@ package frs_stream_pkg;
       int params = random_params(valid_only);
       if (params < 0)
         return;
+      count_under_new_shadow += jobs_on(s, 0);
       write_stream_shadow(s, params);
       sl.hold = 1;
     endtask
@@ -865,8 +869,8 @@ package frs_stream_pkg;
     // jobs then run with the old constants under a new shadow.
     function int pick_slot();
       int s = $urandom_range(3);
-      bit runnable_only = chance(75);
-      if (chance(10))
+      bit runnable_only = chance(85);
+      if (chance(5))
         return s;
       for (int k = 0; k < 4; k++) begin
         if (!slots[s].hold && (!runnable_only || (slots[s].valid && !slots[s].committing)))
@@ -1051,6 +1055,8 @@ package frs_stream_pkg;
       $display("stream summary: COMMIT before SUBMIT %0d, SUBMIT before COMMIT %0d, either order %0d; ABORT must %0d, none %0d, either %0d; stalls %0d",
                count_race_commit_first, count_race_submit_first, count_either_commit,
                count_abort_must, count_abort_none, count_abort_either, count_stalls);
+      $display("stream summary: %0d jobs queued or running while their slot held a newer shadow",
+               count_under_new_shadow);
       for (int s = 0; s < 4; s++)
         tb_check(slots[s].ok_jobs > 0, $sformatf("no job on slot %0d completed OK", s));
       tb_check(count_status[0] >= admitted / 4,
