@@ -98,10 +98,10 @@ right after a SUBMIT on the same slot, and ABORT with the tag of a running or
 queued job or of no job. Of the jobs submitted on a VALID slot, about one in
 five meets a SLVERR or DECERR on a read or write burst, one in ten an input
 word out of range and one in five an ABORT. A few jobs do not fit their slot
-and must complete with BAD_JOB. The memory
-latencies and ready rates change at random. Once or twice per run the
-completion queue is not popped until it is full and a job waits for room,
-and the job queue is then filled until SUBMIT is refused.
+and must complete with BAD_JOB. The memory latencies and ready rates change
+at random. Once or twice per run the completion queue is not popped until it
+is full and a job waits for room, and the job queue is then filled until
+SUBMIT is refused.
 
 Each job is predicted when its SUBMIT is accepted, from the slot state and
 generation the test expects at that moment, and an OK job is checked word by
@@ -109,7 +109,7 @@ word against the model made from the constants of that generation. Entries
 must arrive in submission order with the tag, slot, generation, status,
 channel and response predicted. Outcomes that depend on timing the testbench
 cannot see are resolved from the bus traffic of each job, taken from the
-handshakes at the memory port:
+handshakes at the memory port, and from register reads after the write:
 
 .. list-table::
    :header-rows: 1
@@ -130,9 +130,11 @@ handshakes at the memory port:
        generation
    * - COMMIT less than 200 cycles after the SUBMIT of an OK job on the slot
      - SLVERR
-   * - COMMIT or shadow write while the slot reads PENDING or DERIVING
-       afterwards, or while IRQ_STATUS.COMMIT shows that no commit has ended
-     - SLVERR, and a read-back shows the register unchanged
+   * - second COMMIT of a committing slot, with IRQ_STATUS.COMMIT showing
+       afterwards that no commit has ended
+     - SLVERR, and a single generation step when the commit ends
+   * - shadow write of a slot that still reads PENDING or DERIVING afterwards
+     - SLVERR, and the register reads back unchanged
 
 A lock count read at any time must lie between the number of jobs on the
 slot that cannot yet have written their entry and the number not yet popped.
@@ -141,7 +143,13 @@ or if it or a job ahead of it has bus traffic after the read. While the
 completion queue is full and a job waits for room, QUEUE_STATUS and every
 lock count are checked exactly. The run ends by draining both queues and
 checking that every slot has settled with the predicted state, generation,
-SLOT_FAIL and SLOT_INFO.
+SLOT_FAIL and SLOT_INFO. A run fails as well if a slot has no OK job or jobs
+on all four slots were never in flight together.
+
+``dv/top/tests.list`` runs four seeds on the default build, two of them with
+logN up to 11 and L_s up to 8, and one seed on each other build, every seed
+from a random two-state start of the design. ``dv/top/long.list`` runs seeds
+of 300 jobs.
 
 .. list-table::
    :header-rows: 1

@@ -92,6 +92,7 @@ package frs_stream_pkg;
     int unsigned count_stalls;
     int unsigned count_either_commit;
     int unsigned count_under_new_shadow;
+    int unsigned most_slots_in_flight;
 
     function new(virtual frs_tb_if tb, virtual frs_axil_if axil_bus, virtual frs_axi_mem mem,
                  int log_n_max, int l_max, int num_bf);
@@ -513,6 +514,16 @@ package frs_stream_pkg;
       end
       job.index = admitted++;
       flight.push_back(job);
+      begin
+        bit busy[4];
+        int unsigned count = 0;
+        foreach (flight[i])
+          busy[flight[i].slot] = 1;
+        foreach (busy[k])
+          count += busy[k];
+        if (count > most_slots_in_flight)
+          most_slots_in_flight = count;
+      end
 
       if (was_committing) begin
         observe(job.slot, still_committing);
@@ -1059,6 +1070,8 @@ package frs_stream_pkg;
                count_under_new_shadow);
       for (int s = 0; s < 4; s++)
         tb_check(slots[s].ok_jobs > 0, $sformatf("no job on slot %0d completed OK", s));
+      tb_check(most_slots_in_flight == 4,
+               $sformatf("jobs on at most %0d slots were in flight together", most_slots_in_flight));
       tb_check(count_status[0] >= admitted / 4,
                $sformatf("only %0d of %0d jobs completed OK", count_status[0], admitted));
     endtask
