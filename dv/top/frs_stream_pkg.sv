@@ -560,6 +560,7 @@ package frs_stream_pkg;
         return;
       reg_read(frs_r_cpl_gen(), gen);
       reg_read(frs_r_cpl_cycles(), cycles);
+      tb_check(tb.irq === 1'b1, "irq low with a completion waiting and CPL enabled");
       reg_write(frs_r_cpl_pop(), 0);
       if (flight.size() == 0) begin
         tb_fail($sformatf("completion entry %h with no job in flight", info));
@@ -585,6 +586,9 @@ package frs_stream_pkg;
       tb_check(cycles > 0 && 64'(cycles) <= axil.read_cycle - job.submit_cycle,
                $sformatf("completion of %s reports %0d cycles, %0d passed since SUBMIT",
                          job.describe(), cycles, axil.read_cycle - job.submit_cycle));
+      tb_check(job.first_traffic == 0 || 64'(cycles) > job.last_traffic - job.first_traffic,
+               $sformatf("completion of %s reports %0d cycles, its bus traffic spans %0d",
+                         job.describe(), cycles, job.last_traffic - job.first_traffic));
       if (status == frs_c_st_slot_invalid() || status == frs_c_st_bad_job())
         tb_check(job.first_traffic == 0,
                  $sformatf("%s completed with status %0d after bus traffic", job.describe(), status));
@@ -990,6 +994,7 @@ package frs_stream_pkg;
       reg_read(frs_r_queue_status(), status);
       tb_check(status == 0, $sformatf("QUEUE_STATUS %h at the end", status));
       reg_expect(frs_r_cpl_info(), 0, "CPL_INFO at the end");
+      tb_check(tb.irq === 1'b0, "irq high with the completion queue empty");
       reg_write_expect(frs_r_cpl_pop(), 0, 2'd2, "CPL_POP of the empty queue at the end");
     endtask
 
