@@ -120,6 +120,9 @@ handshakes at the memory port, and from register reads after the write:
      - ABORTED
    * - ABORT of a job queued behind a job with traffic after the write
      - no effect
+   * - ABORT of a job that failed its start checks and waits for room in
+       the full completion queue
+     - no effect
    * - any other ABORT of a job
      - ABORTED or the job's own outcome
    * - SUBMIT on a committing slot that still reads PENDING or DERIVING

@@ -90,6 +90,8 @@ package frs_stream_pkg;
     int unsigned count_abort_none;
     int unsigned count_abort_either;
     int unsigned count_stalls;
+    int unsigned count_abort_waiting;
+    bit force_bad;
     int unsigned count_either_commit;
     int unsigned count_under_new_shadow;
     int unsigned most_slots_in_flight;
@@ -372,7 +374,7 @@ package frs_stream_pkg;
       job.log_n = frs_m_params_log_n(params);
       job.lvl = quick ? 1 : (chance(20) ? lvl_s : pick(1, lvl_s));
       job.coef = quick ? 1 : $urandom_range(1);
-      job.bad = chance(6);
+      job.bad = force_bad || chance(6);
       if (job.bad) begin
         job.in_addr = 64'h50_0000_0000 + 64'(32 * $urandom_range(1000));
         job.scr_addr = 64'h51_0000_0000;
@@ -839,8 +841,11 @@ package frs_stream_pkg;
         reg_read(frs_r_queue_status(), status);
         if (frs_f_qs_cpl(status) == 16 && frs_f_qs_busy(status) == 1)
           frozen = 1;
-        else if (flight.size() < 17 || frs_f_qs_jobs(status) == 0)
+        else if (flight.size() < 17 || frs_f_qs_jobs(status) == 0) begin
+          force_bad = flight.size() == 16;
           submit_one(pick_slot(), 1, 0, job, accepted);
+          force_bad = 0;
+        end
         else
           repeat (200) @(posedge tb.clk);
       end
@@ -857,6 +862,16 @@ package frs_stream_pkg;
                  $sformatf("slot %0d lock %0d with the completion queue full, expected %0d", s,
                            frs_f_ss_lock(status), jobs_on(s, 16)));
       end
+
+      // A job that failed its start checks has ended and waits for room, so an
+      // ABORT with its tag must not change its status.
+      job = flight[16];
+      if (job.allow_status.size() == 1 && (job.allow_status[0] == frs_c_st_slot_invalid() ||
+                                           job.allow_status[0] == frs_c_st_bad_job())) begin
+        reg_write(frs_r_abort(), job.tag);
+        count_abort_waiting++;
+      end
+
       while (flight.size() < 33) begin
         submit_one(pick_slot(), 1, 0, job, accepted);
         tb_check(accepted, $sformatf("SUBMIT refused with %0d jobs waiting", flight.size() - 17));
@@ -1071,8 +1086,8 @@ package frs_stream_pkg;
       $display("stream summary: COMMIT before SUBMIT %0d, SUBMIT before COMMIT %0d, either order %0d; ABORT must %0d, none %0d, either %0d; stalls %0d",
                count_race_commit_first, count_race_submit_first, count_either_commit,
                count_abort_must, count_abort_none, count_abort_either, count_stalls);
-      $display("stream summary: %0d jobs queued or running while their slot held a newer shadow",
-               count_under_new_shadow);
+      $display("stream summary: %0d jobs queued or running while their slot held a newer shadow, %0d ABORTs of an ended job waiting for room",
+               count_under_new_shadow, count_abort_waiting);
       for (int s = 0; s < 4; s++)
         tb_check(slots[s].ok_jobs > 0, $sformatf("no job on slot %0d completed OK", s));
       tb_check(most_slots_in_flight == 4,
