@@ -89,8 +89,9 @@ The stream test (``+test=stream``) runs a long random sequence on all four
 slots from one thread of register accesses. Jobs use both input modes, every
 level from 1 to the slot's L_s, and slots of logN 10 to 12 with L_s up to
 L_MAX, within the limits of the build. A slot is recommitted by writing its new
-shadow while its old jobs are still queued or running, holding back new jobs
-on it, and writing COMMIT once the last of them has been popped. Some shadows
+shadow while its old jobs are still queued or running, holding back most new
+jobs on it, and writing COMMIT now and then while the last of them may still
+run, or once it has been popped. Some shadows
 fail a commit check, so later jobs on the slot complete with SLOT_INVALID. In
 between, the test writes COMMIT to locked and committing slots, shadow
 registers of committing slots, SUBMIT three cycles after a COMMIT and COMMIT
@@ -133,6 +134,8 @@ handshakes at the memory port, and from register reads after the write:
        generation
    * - COMMIT less than 200 cycles after the SUBMIT of an OK job on the slot
      - SLVERR
+   * - COMMIT accepted while jobs on the slot are not yet popped
+     - none of these jobs has bus traffic after the write
    * - second COMMIT of a committing slot, with IRQ_STATUS.COMMIT showing
        afterwards that no commit has ended
      - SLVERR, and a single generation step when the commit ends

@@ -60,10 +60,19 @@ package frs_stream_pkg;
     frs_stream_job jobs[$];
   endclass
 
+  // COMMIT accepted while jobs on the slot were not yet popped, checked once
+  // they are: none of them may have bus traffic after the COMMIT
+  class frs_commit_sample;
+    int slot;
+    longint unsigned cycle;
+    frs_stream_job jobs[$];
+  endclass
+
   class frs_stream_test extends frs_env;
     frs_stream_slot slots[4];
     frs_stream_job flight[$];
     frs_lock_sample samples[$];
+    frs_commit_sample commit_samples[$];
     frs_stream_job read_owner[$];
     frs_stream_job write_owner[$];
     frs_stream_job read_fault_job;
@@ -91,6 +100,7 @@ package frs_stream_pkg;
     int unsigned count_abort_either;
     int unsigned count_stalls;
     int unsigned count_abort_waiting;
+    int unsigned count_commit_at_end;
     bit force_bad;
     int unsigned count_either_commit;
     int unsigned count_under_new_shadow;
@@ -337,8 +347,25 @@ package frs_stream_pkg;
                          sample.lock, sample.cycle, lower, upper));
     endfunction
 
+    function void check_commit_sample(frs_commit_sample sample);
+      foreach (sample.jobs[i])
+        tb_check(sample.jobs[i].last_traffic < sample.cycle + 2,
+                 $sformatf("COMMIT of slot %0d accepted in cycle %0d, %s has bus traffic in cycle %0d",
+                           sample.slot, sample.cycle, sample.jobs[i].describe(),
+                           sample.jobs[i].last_traffic));
+    endfunction
+
     function void check_samples(int popped_index);
+      frs_commit_sample keep_commits[$];
       frs_lock_sample keep[$];
+      foreach (commit_samples[i]) begin
+        frs_commit_sample sample = commit_samples[i];
+        if (sample.jobs.size() == 0 || sample.jobs[$].index <= popped_index)
+          check_commit_sample(sample);
+        else
+          keep_commits.push_back(sample);
+      end
+      commit_samples = keep_commits;
       foreach (samples[i]) begin
         frs_lock_sample sample = samples[i];
         if (sample.jobs.size() == 0 || sample.jobs[$].index <= popped_index)
@@ -786,6 +813,30 @@ package frs_stream_pkg;
       end
     endtask
 
+    // COMMIT of a slot held for a commit while its last jobs may still run,
+    // which is refused until the last of them has written its entry
+    task commit_busy_slot(int s);
+      frs_stream_slot sl = slots[s];
+      frs_commit_sample sample;
+      logic [1:0] resp;
+      axil.write(frs_r_commit(), s, resp);
+      if (resp !== 2'd0) begin
+        count_refused_commit++;
+        return;
+      end
+      sample = new();
+      sample.slot = s;
+      sample.cycle = axil.write_cycle;
+      foreach (flight[i])
+        if (flight[i].slot == s && flight[i].submit_cycle < sample.cycle)
+          sample.jobs.push_back(flight[i]);
+      commit_samples.push_back(sample);
+      count_commit_at_end++;
+      commit_owner = -1;
+      start_commit(s);
+      sl.hold = 0;
+    endtask
+
     // a new shadow written while the slot's jobs run, committed once they are gone
     task plan_commit(int s, bit valid_only);
       frs_stream_slot sl = slots[s];
@@ -935,6 +986,8 @@ package frs_stream_pkg;
           observe(s, still_committing);
         if (slots[s].hold && !slots[s].committing && jobs_on(s, 0) == 0)
           commit_free_slot(s);
+        else if (slots[s].hold && !slots[s].committing && chance(15))
+          commit_busy_slot(s);
         else if (!slots[s].valid && !slots[s].committing && !slots[s].hold && chance(30))
           plan_commit(s, 1);
       end
@@ -1005,7 +1058,9 @@ package frs_stream_pkg;
         tb_check(!still_committing, $sformatf("slot %0d commit still_queued ended", s));
       end
       check_samples(admitted);
-      tb_check(samples.size() == 0, $sformatf("%0d lock samples left unchecked", samples.size()));
+      tb_check(samples.size() == 0 && commit_samples.size() == 0,
+               $sformatf("%0d lock samples and %0d commits left unchecked", samples.size(),
+                         commit_samples.size()));
       reg_read(frs_r_queue_status(), status);
       tb_check(status == 0, $sformatf("QUEUE_STATUS %h at the end", status));
       reg_expect(frs_r_cpl_info(), 0, "CPL_INFO at the end");
@@ -1088,6 +1143,8 @@ package frs_stream_pkg;
                count_abort_must, count_abort_none, count_abort_either, count_stalls);
       $display("stream summary: %0d jobs queued or running while their slot held a newer shadow, %0d ABORTs of an ended job waiting for room",
                count_under_new_shadow, count_abort_waiting);
+      $display("stream summary: %0d COMMITs accepted with jobs of the slot not yet popped",
+               count_commit_at_end);
       for (int s = 0; s < 4; s++)
         tb_check(slots[s].ok_jobs > 0, $sformatf("no job on slot %0d completed OK", s));
       tb_check(most_slots_in_flight == 4,
