@@ -703,7 +703,6 @@ package frs_stream_pkg;
       frs_stream_job job;
       bit race = chance(50);
       bit accepted;
-      bit still_committing;
       int unsigned data;
       longint unsigned commit_cycle;
       logic [1:0] resp;
