@@ -1605,6 +1605,7 @@ package frs_tests_pkg;
         "abort_at_end": test_abort_at_end();
         "random_faults": test_random_faults(30);
         "input_range_limb0": test_input_range_limb0();
+        "stream": frs_stream_pkg::run_stream(tb, axil.vif, mem, log_n_max, l_max, num_bf);
         default: tb_fail($sformatf("unknown test %s", name));
       endcase
     endtask
