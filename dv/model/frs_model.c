@@ -192,8 +192,9 @@ void frs_m_ntt_fwd(uint64_t *a, int log_n, uint64_t q, uint64_t psi)
 void frs_m_ntt_inv(uint64_t *a, int log_n, uint64_t q, uint64_t psi)
 {
   uint64_t n = 1ull << log_n;
-  uint64_t psi_inv = frs_m_powmod(psi, q - 2, q);
-  uint64_t n_inv = frs_m_powmod(n % q, q - 2, q);
+  /* exact for any modulus that passes the commit checks, prime or not */
+  uint64_t psi_inv = frs_m_powmod(psi, 2 * n - 1, q);
+  uint64_t n_inv = q - (q - 1) / n;
   uint64_t *table = power_table(psi_inv, log_n, q);
   uint64_t t = 1;
 
@@ -531,7 +532,8 @@ static int inverse_ok(uint64_t x, uint64_t q)
 }
 
 /* Sets a limb to a composite modulus p1 p2, with both primes 1 mod 2N, and a
- * psi whose N-th power is -1. Only the inverse check can reject it. */
+ * psi whose N-th power is -1. Only the pair inverses of a limb above 0 can
+ * reject it. */
 int frs_m_params_set_composite(int params, int limb)
 {
   struct params *p = get_params(params);
@@ -556,7 +558,7 @@ int frs_m_params_set_composite(int params, int limb)
       psi2 = frs_m_find_psi(p2, p->log_n, 2);
       psi = psi1 + p1 * frs_m_mulmod(submod(psi2, psi1 % p2, p2),
                                      frs_m_powmod(p1 % p2, p2 - 2, p2), p2);
-      if (frs_m_powmod(psi, n, q) == q - 1 && !inverse_ok(n % q, q)) {
+      if (frs_m_powmod(psi, n, q) == q - 1) {
         p->q[limb] = q;
         p->psi[limb] = psi;
         return 0;
@@ -568,8 +570,8 @@ int frs_m_params_set_composite(int params, int limb)
 
 /* commit checks */
 
-/* The inverses derived for limb i are those of psi_i, N and every q_j with
- * j < i, each taken modulo q_i by Fermat's little theorem. */
+/* psi_i^-1 and N^-1 are exact once checks 3 to 5 pass, so only the pair
+ * inverses q_j^(q_i - 2) mod q_i, j < i, can fail the multiply-back. */
 int frs_m_commit_check(int params, int log_n_max, int l_max, int *limb)
 {
   struct params *p = get_params(params);
@@ -598,7 +600,7 @@ int frs_m_commit_check(int params, int log_n_max, int l_max, int *limb)
     else if (taken(p->q, i, q))
       code = 6;
     else {
-      int ok = inverse_ok(psi, q) && inverse_ok((two_n / 2) % q, q);
+      int ok = 1;
       for (int j = 0; j < i && ok; j++)
         ok = inverse_ok(p->q[j] % q, q);
       if (!ok)

@@ -1067,8 +1067,8 @@ package frs_stream_pkg;
       reg_write_expect(frs_r_cpl_pop(), 0, 2'd2, "CPL_POP of the empty queue at the end");
     endtask
 
-    // a composite modulus at limb 0 and at limb 1, committed alone at N = 2^10,
-    // against the verdict of the model
+    // a composite modulus at limb 0 and at limb 1, committed alone at N = 2^10
+    // against the verdict of the model, and a job on each slot that commits
     task run_composite();
       for (int limb = 0; limb < 2 && limb < l_max; limb++) begin
         int params = frs_m_params_new(10, l_max < 3 ? l_max : 3, 1, SIZES_MIXED, 300 + limb);
@@ -1080,6 +1080,8 @@ package frs_stream_pkg;
         $display("composite q_%0d = %0d, psi %0d: the model expects code %0d limb %0d", limb,
                  frs_m_params_q(params, limb), frs_m_params_psi(params, limb), code, fail_limb);
         setup_slot(limb, params);
+        if (code == 0)
+          run_job(make_job(params, limb, l_max < 3 ? l_max : 3, 0, PAT_RANDOM, 310 + limb));
       end
     endtask
 
