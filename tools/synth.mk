@@ -1,0 +1,9 @@
+# synthesis of a top by tools/synth.tcl
+# $(1): top, $(2): output folder, $(3): further key=value words of the script
+SYNTH_RUN = $(SYNTH_BIN) tools/synth.tcl top=$(1) out=$(2) $(3)
+SYNTH_PARAM = param=$(1)
+SYNTH_KEEP_UNITS := keep=units
+SYNTH_STAGES = stages=$(1)
+
+# slack by the layout estimate, from the log: $(1) log, $(2) output file
+SYNTH_NOTE = tools/synth_note.sh $(1) > $(2)
