@@ -65,3 +65,4 @@ clean:
 	rm -rf $(BUILD)
 
 ci: lint test test-long elab mutants mutant-proofs
+include syn/synth.mk

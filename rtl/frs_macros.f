@@ -1,0 +1,1 @@
+rtl/frs_ram_macro.v

@@ -1,0 +1,37 @@
+include tools/synth.mk
+
+SYNTH_BUILD ?= $(BUILD)/synth
+SYNTH_THREADS ?= 4
+SYNTH_TOP ?= frs_top
+SYNTH_PARAMS ?=
+
+SYNTH_SOURCES := list=rtl/frs.f list=rtl/frs_macros.f define=FRS_MACROS
+SYNTH_COMMON := $(SYNTH_SOURCES) sdc=syn/frs.sdc reset=rst_n threads=$(SYNTH_THREADS)
+
+# $(1): build name, $(2): top, $(3): parameter words, $(4): further words
+define SYNTH_BUILD_RULE
+	rm -rf $(SYNTH_BUILD)/$(1)
+	mkdir -p $(SYNTH_BUILD)/$(1)
+	@echo "synthesis $(1): $(2) $(3)"
+	@start=$$(date +%s); \
+	$(call SYNTH_RUN,$(2),$(SYNTH_BUILD)/$(1),$(SYNTH_COMMON) $(foreach p,$(3),$(call SYNTH_PARAM,$(p))) $(4)) \
+	  > $(SYNTH_BUILD)/$(1)/synth.log 2>&1 \
+	  || { tail -n 20 $(SYNTH_BUILD)/$(1)/synth.log; echo "synthesis $(1) failed"; exit 1; }; \
+	echo "wall $$(( $$(date +%s) - start )) s" > $(SYNTH_BUILD)/$(1)/wall.txt
+	@$(call SYNTH_NOTE,$(SYNTH_BUILD)/$(1)/synth.log,$(SYNTH_BUILD)/$(1)/layout_estimate.txt)
+	@$(PYTHON) syn/report.py $(SYNTH_BUILD)/$(1) --top $(2) > $(SYNTH_BUILD)/$(1)/summary.txt; \
+	  status=$$?; cat $(SYNTH_BUILD)/$(1)/summary.txt $(SYNTH_BUILD)/$(1)/wall.txt; exit $$status
+endef
+
+.PHONY: synth synth-full synth-pnr synth-unit
+
+synth: synth-full synth-pnr
+
+synth-full:
+	$(call SYNTH_BUILD_RULE,full,frs_top,$(PARAMS_default),$(SYNTH_KEEP_UNITS))
+
+synth-pnr:
+	$(call SYNTH_BUILD_RULE,pnr,frs_top,$(PARAMS_pnr),$(SYNTH_KEEP_UNITS) $(call SYNTH_STAGES,$(SYNTH_BUILD)/pnr/stages))
+
+synth-unit:
+	$(call SYNTH_BUILD_RULE,unit/$(SYNTH_TOP),$(SYNTH_TOP),$(SYNTH_PARAMS),)
