@@ -896,9 +896,13 @@ first, packed contiguously four words to a beat, so coefficient j starts at
 word ``W j`` of the stream. It sustains one beat a cycle.
 
 Garner spends one extra step per tile copying row 0 into the digit buffer,
-so a tile takes 16 (L(L-1)/2 + 1) cycles. The digit buffer has one RAM per
-half and bank, so Garner and recon read in parallel. Recon registers the
-multiplier operand, which makes a Horner step at least 5 cycles long, and
-centers in a separate result buffer from which a 16-coefficient staging
-register feeds the packer. ``rc_done`` pulses when the last coefficient
+so a tile takes 16 (L(L-1)/2 + 1) cycles. A lane registers the operands of a
+step in the cycle after its issue, adds them in the next cycle and starts the
+multiplier in the third, because the digit read through the row select of the
+macro leaves no time for the add. The result of a step is therefore written
+15 cycles after its issue, one cycle before the next step of the same group
+reads it. The digit buffer has one RAM per half and bank, so Garner and
+recon read in parallel. Recon registers the multiplier operand, which makes
+a Horner step at least 5 cycles long, and centers in a separate result
+buffer from which a 16-coefficient staging register feeds the packer. ``rc_done`` pulses when the last coefficient
 enters the packer.

@@ -96,7 +96,7 @@ module frs_garner #(
   reg inv_valid_reg;
   reg [35:0] inv_next_reg;
 
-  // add stage
+  // operand stage
   reg s1_valid_reg;
   reg s1_copy_reg;
   reg s1_from_tile_reg;
@@ -106,6 +106,14 @@ module frs_garner #(
   reg [35:0] s1_q_reg;
   reg [35:0] s1_qinv_reg;
   reg [35:0] s1_inv_reg;
+
+  // add stage
+  reg sum_valid_reg;
+  reg sum_copy_reg;
+  reg [INFO_W-1:0] sum_info_reg;
+  reg [35:0] sum_q_reg;
+  reg [35:0] sum_qinv_reg;
+  reg [35:0] sum_inv_reg;
 
   // multiplier input stage
   reg s2_mul_reg;
@@ -247,13 +255,15 @@ module frs_garner #(
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       s1_valid_reg       <= 1'b0;
+      sum_valid_reg      <= 1'b0;
       s2_mul_reg         <= 1'b0;
       s2_copy_reg        <= 1'b0;
       res_valid_pipe_reg <= {RES_DELAY{1'b0}};
     end else begin
       s1_valid_reg       <= issuing_reg;
-      s2_mul_reg         <= s1_valid_reg && !s1_copy_reg;
-      s2_copy_reg        <= s1_valid_reg && s1_copy_reg;
+      sum_valid_reg      <= s1_valid_reg;
+      s2_mul_reg         <= sum_valid_reg && !sum_copy_reg;
+      s2_copy_reg        <= sum_valid_reg && sum_copy_reg;
       res_valid_pipe_reg <= {res_valid_pipe_reg[RES_DELAY-2:0], s2_mul_reg};
     end
   end
@@ -267,10 +277,15 @@ module frs_garner #(
     s1_q_reg          <= q_reg;
     s1_qinv_reg       <= qinv_reg;
     s1_inv_reg        <= inv_reg;
-    s2_info_reg       <= s1_info_reg;
-    s2_q_reg          <= s1_q_reg;
-    s2_qinv_reg       <= s1_qinv_reg;
-    s2_inv_reg        <= s1_inv_reg;
+    sum_copy_reg      <= s1_copy_reg;
+    sum_info_reg      <= s1_info_reg;
+    sum_q_reg         <= s1_q_reg;
+    sum_qinv_reg      <= s1_qinv_reg;
+    sum_inv_reg       <= s1_inv_reg;
+    s2_info_reg       <= sum_info_reg;
+    s2_q_reg          <= sum_q_reg;
+    s2_qinv_reg       <= sum_qinv_reg;
+    s2_inv_reg        <= sum_inv_reg;
     res_info_pipe_reg <= {res_info_pipe_reg[(RES_DELAY-1)*INFO_W-1:0], s2_info_reg};
   end
 

@@ -45,6 +45,7 @@ module frs_garner_lane #(
   localparam TILE_DEPTH = 2 * L_MAX * `FRS_GROUPS;
   localparam DIG_DEPTH = L_MAX * `FRS_GROUPS;
   localparam A_W = `FRS_GARNER_A_W;
+  localparam K_W = `FRS_K_W;
 
   wire [   35:0] tile_rd_data;
   wire [   35:0] temp_rd_data;
@@ -61,6 +62,10 @@ module frs_garner_lane #(
   reg            dig_half_d_reg;
   reg            rc_half_d_reg;
   reg            rc_en_d_reg;
+  reg            add_en_d_reg;
+  reg  [   35:0] t_reg;
+  reg  [   35:0] v_reg;
+  reg  [K_W-1:0] k_reg;
   reg  [A_W-1:0] a_reg;
   reg  [   35:0] rc_data_reg;
 
@@ -125,6 +130,7 @@ module frs_garner_lane #(
       dig_half_d_reg <= 1'b0;
       rc_half_d_reg  <= 1'b0;
       rc_en_d_reg    <= 1'b0;
+      add_en_d_reg   <= 1'b0;
     end else begin
       if (dig_rd_en) begin
         dig_half_d_reg <= dig_rd_half;
@@ -132,17 +138,29 @@ module frs_garner_lane #(
       if (rc_rd_en) begin
         rc_half_d_reg <= rc_rd_half;
       end
-      rc_en_d_reg <= rc_rd_en;
+      rc_en_d_reg  <= rc_rd_en;
+      add_en_d_reg <= add_en;
+    end
+  end
+
+  // operands are registered and added in the next cycle, because a digit read
+  // through the row select of the macro leaves no time for the add
+  wire [35:0] t_val = add_from_tile ? tile_rd_data : temp_rd_data;
+  wire [35:0] v_val = add_sub_digit ? (dig_half_d_reg ? dig_rd_data1 : dig_rd_data0) : 36'd0;
+
+  always @(posedge clk) begin
+    if (add_en) begin
+      t_reg <= t_val;
+      v_reg <= v_val;
+      k_reg <= add_k;
     end
   end
 
   // t + K_i - v_j, which K_i (a multiple of q_i of at least 2^36) keeps positive and below 2^38
-  wire [35:0] t_val = add_from_tile ? tile_rd_data : temp_rd_data;
-  wire [35:0] v_val = add_sub_digit ? (dig_half_d_reg ? dig_rd_data1 : dig_rd_data0) : 36'd0;
-  wire [A_W-1:0] a_next = {2'b00, t_val} + {1'b0, add_k} - {2'b00, v_val};
+  wire [A_W-1:0] a_next = {2'b00, t_reg} + {1'b0, k_reg} - {2'b00, v_reg};
 
   always @(posedge clk) begin
-    if (add_en) begin
+    if (add_en_d_reg) begin
       a_reg <= a_next;
     end
   end
