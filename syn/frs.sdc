@@ -1,6 +1,11 @@
 # 384 MHz, in ps like the ASAP7 libraries
 create_clock -name clk -period 2600 [get_ports clk]
 
+# setup margin of about 3% of the period for what layout adds to the delays
+# of the synthesis estimate; slack is counted after it, so a met clock has at
+# least this much to spare at 2600 ps
+set_clock_uncertainty -setup 80 [get_clocks clk]
+
 # port budgets
 # the AXI neighbours are taken to spend a quarter of the period outside the
 # block, and at least 50 ps of flop delay, so both port delays are 650 ps late

@@ -204,7 +204,7 @@ def report(folder, top, count):
     latest_start, latest_end = cell_name(latest[0]), cell_name(latest[1])
     latest_unit = latest[2] or unit_of(latest_end, top)
     print(f"  worst setup slack {estimate_slack:.0f} ps at a period of {period:.0f} ps"
-          " (layout estimate, which decides)")
+          " after the setup uncertainty (layout estimate, which decides)")
     print(f"    latest path in {latest_unit}: {latest_start} -> {latest_end}")
     print(f"  timing report before repair: worst setup slack {worst:.1f} ps,"
           f" total negative slack {tns:.1f} ps")
@@ -222,20 +222,16 @@ def report(folder, top, count):
         unit = end_unit if start_unit == end_unit else f"{start_unit}->{end_unit}"
         print(f"    {entry['slack']:8.1f}  {unit:<22} {start} -> {end}")
 
+    units = [(name, entry) for name, entry in modules.items() if name != top]
+    own = modules[top]
+    if abs(sum(entry["area"] for _, entry in units) + own["area"] - area) > 0.01 * max(area, 1.0):
+        raise ReportError(f"{folder}: the units' area does not add up to the design's")
     print("  cells and area by unit:")
     print(f"    {'unit':<16} {'cells':>9} {'area':>11}")
-    unit_cells = 0
-    unit_area = 0.0
-    for name, entry in modules.items():
-        if name == top:
-            continue
+    for name, entry in units:
         print(f"    {name:<16} {entry['cells']:>9} {entry['area']:>11.1f}")
-        unit_cells += entry["cells"]
-        unit_area += entry["area"]
-    own = modules[top]
-    print(f"    {top + ' glue':<16} {own['cells']:>9} {own['area']:>11.1f}")
-    if abs(unit_area + own["area"] - area) > 0.01 * max(area, 1.0):
-        raise ReportError(f"{folder}: the units' area does not add up to the design's")
+    label = f"{top} glue" if units else top
+    print(f"    {label:<16} {own['cells']:>9} {own['area']:>11.1f}")
     return estimate_slack
 
 
