@@ -76,8 +76,8 @@ def unit_of(name, top):
     return UNITS.get(head, top)
 
 
-def word_name(name):
-    return re.sub(r"\[\d+\]$", "", name)
+def family_name(name):
+    return re.sub(r"\[\d+\]", "[*]", name)
 
 
 def parse_checks(folder, count):
@@ -126,10 +126,11 @@ def parse_checks(folder, count):
         if abs(entry["closing_slack"] - entry["slack"]) > 0.2:
             raise ReportError(f"{path}: path to {entry['end']} gives two slacks")
 
-    # the worst path of each pair of register words
+    # the worst path of each pair of register families, which differ in names
+    # other than their indices
     worst = {}
     for entry in paths:
-        pair = (word_name(cell_name(entry["start"])), word_name(cell_name(entry["end"])))
+        pair = (family_name(cell_name(entry["start"])), family_name(cell_name(entry["end"])))
         worst.setdefault(pair, entry)
     return paths[0], list(worst.values())[:count]
 
@@ -214,7 +215,7 @@ def report(folder, top, count):
     if macros:
         print("  macros " + ", ".join(f"{number} {name}" for name, number in macros))
 
-    print(f"  {len(paths)} worst paths of the timing report, one for each pair of register words:")
+    print(f"  {len(paths)} worst paths of the timing report, the worst of each pair of register families:")
     print(f"    {'slack':>8}  {'unit':<22} start -> end")
     for entry in paths:
         start, end = cell_name(entry["start"]), cell_name(entry["end"])
