@@ -65,5 +65,5 @@ elab:
 clean:
 	rm -rf $(BUILD)
 
-ci: lint test test-long elab mutants mutant-proofs
+ci: lint test test-long elab mutants mutant-proofs formal
 include syn/synth.mk
