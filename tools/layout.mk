@@ -1,0 +1,22 @@
+# commands of the router and of the unit synthesis for the layout
+
+PNR_OPENROAD_EXE = $(shell command -v laypnr)
+PNR_VERSION_CMD := laypnr --version
+
+PNR_SYNTH_LIBS := \
+  lib/NLDM/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  lib/NLDM/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  lib/NLDM/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  lib/NLDM/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  lib/NLDM/fakeregfile_128x64.lib \
+  lib/NLDM/fakeregfile_64x64.lib \
+  lib/NLDM/fakeregfile_32x46.lib
+
+# one unit alone with its build parameters
+# $(1): unit, $(2): parameter words, $(3): constraints, $(4): netlist
+PNR_SYNTH_CMD = $(SYNTH_BIN) --top $(1) \
+  $(foreach lib,$(PNR_SYNTH_LIBS),--lib $(FLOW_HOME)/platforms/asap7/$(lib)) \
+  --threads 4 --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
+  --sdc $(3) --same-polarity -D FRS_MACROS -I rtl -f $(RTL_F) rtl/frs_ram_macro.v \
+  $(foreach p,$(2),-G $(p)) -o $(4)
