@@ -5,6 +5,7 @@ JOBS ?= $(shell nproc)
 include tools/tools.mk
 include dv/mutants/mutants.mk
 include dv/formal/mutants/proofs.mk
+include syn/pnr/pnr.mk
 
 RTL_F := rtl/frs.f
 TOP := frs_top

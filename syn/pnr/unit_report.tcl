@@ -1,0 +1,32 @@
+# pass figures of a unit at the end of the flow
+
+set unit_report [open [file join $::env(REPORTS_DIR) 6_unit.rpt] w]
+
+# slack per corner
+foreach corner $::env(CORNERS) {
+  foreach {check side} {setup max hold min} {
+    set worst [worst_slack -$side -corner $corner]
+    set total [total_negative_slack -$side -corner $corner]
+    puts $unit_report [format "slack %s %s worst %.2f tns %.2f" $corner $check $worst $total]
+  }
+}
+
+# routed nets
+set signal_nets 0
+set unrouted_nets 0
+foreach net [[ord::get_db_block] getNets] {
+  if { [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  set terms [expr { [llength [$net getITerms]] + [llength [$net getBTerms]] }]
+  if { $terms < 2 } {
+    continue
+  }
+  incr signal_nets
+  if { [$net getWire] eq "NULL" } {
+    incr unrouted_nets
+  }
+}
+puts $unit_report "nets $signal_nets unrouted $unrouted_nets"
+
+close $unit_report
