@@ -32,6 +32,7 @@ export PLACE_DENSITY_LB_ADDON ?= 0.20
 export HOLD_SLACK_MARGIN ?= 10
 export SETUP_SLACK_MARGIN ?= 0
 export TNS_END_PERCENT = 100
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))cts_hold.tcl
 
 # long repairs after a far miss break the incremental router
 export SKIP_INCREMENTAL_REPAIR ?= 0

@@ -1,0 +1,6 @@
+# settings of single units
+
+# Register file macros with their pins facing each other leave channels too
+# congested to route with the default halo, so they are pushed apart.
+PNR_SETTINGS_frs_slots := MACRO_PLACE_HALO="6 6" CORE_UTILIZATION=40
+PNR_SETTINGS_frs_intt := MACRO_PLACE_HALO="6 6"
