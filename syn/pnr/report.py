@@ -83,10 +83,11 @@ def unit_figures(pnr_dir, unit):
     status, seconds = parse_status(work / "flow.status")
     if status != 0:
         route = logs / "5_2_route.json"
-        reached = ""
+        stages = sorted(log.name.split(".")[0] for log in logs.glob("[0-9]_*.log"))
+        reached = f", last stage {stages[-1]}" if stages else ""
         if route.is_file():
             drc = read_metric(route, "detailedroute__route__drc_errors")
-            reached = f", {drc} router DRC violations"
+            reached += f", {drc} router DRC violations"
         raise ReportError(f"flow ended with status {status} after {seconds} s{reached}, "
                           f"see {work / 'flow.log'}")
     slack, nets = parse_unit_report(reports / "6_unit.rpt")
