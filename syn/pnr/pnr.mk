@@ -43,6 +43,9 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 pnr-report:
 	$(PYTHON) syn/pnr/report.py $(PNR_DIR) $(PNR_UNITS)
 
+$(PNR_TOP_SDC):
+	@echo "the top-level constraints $@ are missing"; exit 1
+
 # clock lines of the top constraints, then the unit's port budgets
 $(PNR_DIR)/inputs/%.sdc: $(PNR_TOP_SDC) syn/pnr/unit_ports.sdc
 	@mkdir -p $(dir $@)
