@@ -4,7 +4,7 @@ PNR_DIR := $(abspath $(BUILD))/pnr
 PNR_TOP_SDC ?= syn/frs.sdc
 FLOW_HOME ?= $(error FLOW_HOME must name the OpenROAD-flow-scripts flow folder)
 
-# smallest first
+# small units first
 PNR_UNITS ?= frs_regs frs_dma_wr frs_packer frs_dma_rd frs_slots frs_seq \
   frs_queue frs_derive frs_intt frs_recon frs_garner
 
@@ -20,8 +20,7 @@ PNR_PARAMS_frs_garner := L_MAX=6
 PNR_PARAMS_frs_recon := L_MAX=6
 PNR_PARAMS_frs_packer := L_MAX=6
 
-# per-unit settings of the second attempt, if any
--include syn/pnr/units.mk
+include syn/pnr/units.mk
 include tools/layout.mk
 
 PNR_FLOW_VARS = \
