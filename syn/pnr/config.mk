@@ -34,7 +34,4 @@ export SETUP_SLACK_MARGIN ?= 0
 export TNS_END_PERCENT = 100
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))cts_hold.tcl
 
-# long repairs after a far miss break the incremental router
-export SKIP_INCREMENTAL_REPAIR ?= 0
-
 export NUM_CORES = 4
