@@ -6,6 +6,7 @@ include tools/tools.mk
 include dv/mutants/mutants.mk
 include dv/formal/mutants/proofs.mk
 include dv/formal/formal.mk
+include syn/pnr/pnr.mk
 
 RTL_F := rtl/frs.f
 TOP := frs_top
