@@ -5,6 +5,8 @@ import argparse
 import concurrent.futures
 import glob
 import hashlib
+import io
+import json
 import os
 import re
 import shlex
@@ -17,6 +19,8 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 DEFAULT_LISTS = ["dv/unit/*/tests.list", "dv/top/tests.list"]
 KNOWN_FILE = "dv/known_failures.txt"
 BUILD_LOCK = threading.Lock()
+SHARED_BUILDS = {}
+SHARED_BUILD_TIMEOUT = 3600
 
 
 class Test:
@@ -148,13 +152,15 @@ def default_command(test, lib):
     return [cmd]
 
 
-def verilator_command(test, work):
-    obj = os.path.join(work, "obj")
+def verilator_command(test, work, coverage=False, obj=None):
+    obj = obj or os.path.join(work, "obj")
     build = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
              "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
              "-f", test.filelist, "--top-module", test.top, "--Mdir", obj,
              "-o", "sim", "-j", "2", "-CFLAGS", "-O1 -I" + os.path.join(ROOT, "sw/include")
              + " -I" + os.path.join(ROOT, "dv/model")]
+    if coverage:
+        build += ["--coverage-line", "--coverage-user"]
     for define in test.defines:
         build += ["-D" + define]
     for param in test.params:
@@ -163,11 +169,55 @@ def verilator_command(test, work):
     if test.c_files:
         build += ["-LDFLAGS", "-lcrypto -lm"]
     run = [os.path.join(obj, "sim"), f"+verilator+seed+{test.seed}", "+verilator+rand+reset+2"]
+    if coverage:
+        run += ["+verilator+coverage+file+" + os.path.join(work, "coverage.dat")]
     run += test.plusargs
     return [build, run]
 
 
-def run_one(test, build_dir):
+# Coverage runs build each testbench and parameter set once and run every test
+# of it from that model, because a top-level build takes several minutes.
+def model_key(test):
+    key = json.dumps([test.top, test.filelist, test.defines, test.params, test.c_files])
+    return hashlib.sha1(key.encode()).hexdigest()[:16]
+
+
+def shared_build(test, build_dir, log):
+    digest = model_key(test)
+    with BUILD_LOCK:
+        entry = SHARED_BUILDS.setdefault(digest, {"lock": threading.Lock(), "ok": None})
+    obj = os.path.join(build_dir, "models", digest)
+    build_log = obj + ".log"
+    with entry["lock"]:
+        if entry["ok"] is None:
+            build, _ = verilator_command(test, obj, True, obj)
+            os.makedirs(obj, exist_ok=True)
+            with open(build_log, "w") as out:
+                out.write("$ " + " ".join(shlex.quote(c) for c in build) + "\n")
+                out.flush()
+                try:
+                    proc = subprocess.run(build, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                                          timeout=SHARED_BUILD_TIMEOUT)
+                    entry["ok"] = proc.returncode == 0
+                except subprocess.TimeoutExpired:
+                    entry["ok"] = False
+    log.write(f"model {os.path.relpath(obj, ROOT)}, build log {os.path.relpath(build_log, ROOT)}\n")
+    log.flush()
+    if not entry["ok"]:
+        raise OSError(f"model build failed, see {os.path.relpath(build_log, ROOT)}")
+    return obj
+
+
+def prebuild(test, build_dir):
+    start = time.time()
+    try:
+        shared_build(test, build_dir, io.StringIO())
+        print(f"built model of {test.name}  {time.time() - start:.1f} s", flush=True)
+    except OSError as error:
+        print(f"model of {test.name}: {error}", flush=True)
+
+
+def run_one(test, build_dir, coverage=False):
     work = os.path.join(build_dir, test.name)
     os.makedirs(work, exist_ok=True)
     log_path = os.path.join(work, "sim.log")
@@ -176,7 +226,16 @@ def run_one(test, build_dir):
     note = ""
     with open(log_path, "w") as log:
         try:
-            if test.sim == "verilator":
+            if coverage and test.sim != "verilator":
+                raise ValueError("coverage needs a Verilator test")
+            if coverage:
+                stale = os.path.join(work, "coverage.dat")
+                if os.path.exists(stale):
+                    os.remove(stale)
+                obj = shared_build(test, build_dir, log)
+                commands = verilator_command(test, work, True, obj)[1:]
+                start = time.time()
+            elif test.sim == "verilator":
                 commands = verilator_command(test, work)
             else:
                 lib = build_library(test.c_files, build_dir) if test.c_files else None
@@ -194,20 +253,23 @@ def run_one(test, build_dir):
         except subprocess.TimeoutExpired:
             returncode = None
             note = f"timed out after {test.timeout} s"
-        except (subprocess.CalledProcessError, OSError) as error:
+        except (subprocess.CalledProcessError, OSError, ValueError) as error:
             returncode = None
             note = f"could not build or start: {error}"
     with open(log_path, errors="replace") as log:
         text = log.read()
     passed_line = re.search(r"^\s*TEST PASSED\s*$", text, re.MULTILINE) is not None
     failed_line = "TEST FAILED" in text
-    if returncode == 0 and passed_line and not failed_line:
+    missing_data = coverage and not os.path.exists(os.path.join(work, "coverage.dat"))
+    if returncode == 0 and passed_line and not failed_line and not missing_data:
         status = "PASS"
     elif not note:
         if returncode != 0:
             note = f"exit code {returncode}"
         elif not passed_line:
             note = "no TEST PASSED line"
+        elif missing_data:
+            note = "no coverage.dat written"
         else:
             note = "TEST FAILED in log"
     return test, status, note, time.time() - start, log_path
@@ -217,14 +279,19 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", action="append", help="test list glob, relative to the root")
     parser.add_argument("--filter", default=None, help="regular expression on test names")
-    parser.add_argument("--suite", default="ci", help="suite to run (ci, extra or all)")
+    parser.add_argument("--suite", default="ci",
+                        help="suite to run (ci, extra, coverage or all), or several joined by commas")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "tests"))
+    parser.add_argument("--coverage", action="store_true",
+                        help="build Verilator tests with line, branch and user coverage and "
+                        "write each test's coverage.dat")
     args = parser.parse_args()
 
     tests = read_lists(args.list or DEFAULT_LISTS)
     if args.suite != "all":
-        tests = [t for t in tests if t.suite == args.suite]
+        suites = args.suite.split(",")
+        tests = [t for t in tests if t.suite in suites]
     if args.filter:
         tests = [t for t in tests if re.search(args.filter, t.name)]
     known = read_known()
@@ -233,10 +300,22 @@ def main():
         print("0 passed, 0 failed")
         return 1
     os.makedirs(args.build, exist_ok=True)
+    if args.coverage:
+        with open(os.path.join(args.build, "coverage_tests.txt"), "w") as manifest:
+            manifest.write("".join(t.name + "\n" for t in tests))
+
+    # models first, in the order of the lists, so no worker waits on another's build
+    if args.coverage:
+        models = {}
+        for test in tests:
+            models.setdefault(model_key(test), test)
+        print(f"building {len(models)} models", flush=True)
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            list(pool.map(lambda t: prebuild(t, args.build), models.values()))
 
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, t, args.build) for t in tests]
+        futures = [pool.submit(run_one, t, args.build, args.coverage) for t in tests]
         for future in concurrent.futures.as_completed(futures):
             test, status, note, seconds, log_path = future.result()
             rel_log = os.path.relpath(log_path, ROOT)
