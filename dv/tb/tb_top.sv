@@ -159,6 +159,16 @@ module tb_top #(
     .bid    (m_axi_bid)
   );
 
+  frs_cover #(
+    .LOG_N_MAX(LOG_N_MAX),
+    .L_MAX    (L_MAX)
+  ) cover_points (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .axil (axil_bus),
+    .mem  (mem)
+  );
+
   // irq is low in reset and in the cycle it rises
   always @(posedge clk)
     if (axil_bus.reset_seen && (!rst_n || !axil_bus.rst_q) && irq !== 1'b0)
