@@ -5,6 +5,7 @@ JOBS ?= $(shell nproc)
 include tools/tools.mk
 include dv/mutants/mutants.mk
 include dv/formal/mutants/proofs.mk
+include dv/coverage/coverage.mk
 
 RTL_F := rtl/frs.f
 TOP := frs_top
