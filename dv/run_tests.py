@@ -21,6 +21,7 @@ KNOWN_FILE = "dv/known_failures.txt"
 BUILD_LOCK = threading.Lock()
 SHARED_BUILDS = {}
 SHARED_BUILD_TIMEOUT = 3600
+COVERAGE_BUILD_JOBS = 4
 
 
 class Test:
@@ -160,6 +161,7 @@ def verilator_command(test, work, coverage=False, obj=None):
              "-o", "sim", "-j", "2", "-CFLAGS", "-O1 -I" + os.path.join(ROOT, "sw/include")
              + " -I" + os.path.join(ROOT, "dv/model")]
     if coverage:
+        build[build.index("-j") + 1] = str(COVERAGE_BUILD_JOBS)
         build += ["--coverage-line", "--coverage-user"]
     for define in test.defines:
         build += ["-D" + define]
