@@ -3,8 +3,7 @@ Known issues
 
 This list holds the features not yet built, the targets not yet measured and
 the weaknesses found while the block was verified. Tests that fail for a
-recorded reason are also named in ``dv/known_failures.txt``, which is empty
-in this release.
+recorded reason are also named in ``dv/known_failures.txt``.
 
 Not yet built
 -------------
@@ -25,9 +24,8 @@ Not yet built
        R^2 doubling loop of ``frs_derive_limb`` (a 37-bit subtract and select
        that feeds itself) and the 3q subtraction of ``frs_mont_mul`` after
        registers were merged across lanes. These are estimates, not results.
-   * - Line and branch coverage, formal proofs
-     - No ``coverage`` or ``formal`` target yet. The unit testbenches and two
-       top-level tests already run under Verilator for the coverage build.
+   * - Formal proofs
+     - No ``formal`` target yet.
 
 Verification gaps
 -----------------
@@ -37,6 +35,19 @@ Verification gaps
 
    * - Gap
      - Reason
+   * - No top-level test runs a job with logN 13, 14 or 15, so
+       ``make coverage`` fails on three of its cover points.
+     - The directed tests use logN 10 to 12 and 16, and the random tests
+       logN 10 and 11.
+   * - ``bus_errors`` fails on the build with L_MAX 2
+       (``cov_n10_l2_bus_errors``).
+     - It injects a gather-read DECERR in limb 2, which that build never
+       reads, so the job ends OK.
+   * - ``slots_const_ram`` fails under Verilator with seed 4
+       (``cov_slots_const_ram``).
+     - The bench requires at least 500 random reads of the constant RAM and
+       that seed gives 499. The check is on the amount of stimulus, and the
+       test passes under the default simulator.
    * - The wrap of a slot generation at 2^16 and the saturation of the
        completion cycle count are not tested at the top level.
      - They take tens of millions of cycles there. The generation wrap is

@@ -33,6 +33,9 @@ Running the tests
      - the planted faults of ``dv/mutants/mutants.tsv`` against their tests
    * - ``make mutant-proofs``
      - the equivalence proofs of the surviving mutants m08 and m21
+   * - ``make coverage``
+     - the coverage set under Verilator, then the line and branch figures
+       and the cover points (see Coverage)
 
 ``dv/run_tests.py`` reads the lists, builds the C models into a shared
 library and runs the simulations in parallel. A line of a list names the
@@ -115,6 +118,218 @@ Unit testbenches
    * - dv/unit/dma
      - read and write engines
      - AXI4 memory model and command models
+
+Coverage
+--------
+
+``make coverage`` runs the tests of ``dv/coverage/tests.list`` and the
+``extra`` suite of ``dv/unit/*/tests.list`` under Verilator, built with
+``--coverage-line`` and ``--coverage-user``. Tests that share a testbench,
+macros and parameters share one model, and the models are built before any
+test runs. The top-level tests run on the default build and on the build with
+LOG_N_MAX 10, L_MAX 2 and NUM_BF 2. The unit tests add NUM_BF 2 and 4 in the
+transform engine, the macro build of the RAM wrappers and the small builds of
+the sequencer. ``dv/coverage/check.py`` merges the data of every test with
+verilator_coverage, converts it to lcov format and computes the figures from
+that file.
+
+The target fails when a test fails, when a test writes no coverage data,
+when a data file holds a line that cannot be parsed, when line or branch
+coverage is below 90%, or when a cover point of the test plan is not hit.
+The per-file figures and uncovered lines are printed and written to
+``build/coverage/files.txt``.
+
+The figures count the Verilog files under ``rtl/`` only. The checkers under
+``rtl/sva/`` and the testbench are not counted. Lines listed in
+``dv/coverage/exclusions.txt`` are not counted either, and each is given
+there with its reason.
+
+Verilator counts the following:
+
+- A line is counted when it lies in a block of procedural statements (the
+  body of an always or initial process, an if or else arm, or a case item).
+  It is hit when its block has run at least once in any instance.
+  Continuous assignments, declarations and module instances are not counted
+  as lines.
+- A branch is each arm of an if, including an else that is not written, and
+  each arm of a conditional operator, in procedural code and in continuous
+  assignments. Case items are counted as lines only.
+- ``frs_top.v``, ``frs_queue.v`` and ``frs_intt_agen.v`` hold neither, so
+  they add nothing to the figures.
+- Only code that some simulated build elaborates is instrumented. A generate
+  branch that no build selects is absent from the data, so it is neither hit
+  nor missed.
+
+The following is not measured:
+
+- Toggle and expression coverage (``--coverage-toggle``,
+  ``--coverage-expr``). The terms of a condition are not covered one by one.
+- The coverage method ``get_coverage()``, which returns 0 under Verilator.
+  ``binsof`` is ignored, so a cross holds every pair of its coverpoints'
+  bins. Bin hits are counted from the data file by ``check.py``.
+- Cover properties that use the sequence operators ``or``, ``within`` or
+  ``[->N]``, which Verilator does not check. No cover point uses them.
+
+Cover points
+------------
+
+The cover points are covergroup bins of ``frs_cover``
+(``dv/tb/frs_cover.sv``), which the top-level testbench instantiates. It
+watches the register port and the memory port and keeps the host's view of
+the block: the shadow and committed parameters of each slot, whether a commit
+is in progress (from the accepted COMMIT to the SLOT_STATUS read that shows
+VALID or INVALID), and each submitted job in order, with whether it has read
+its input and reached reconstruction. The points of a job are sampled when its
+completion entry is popped, from the entry last read from CPL_INFO. Since
+jobs complete in submission order, the test fails if that entry's tag is not
+the tag of the oldest job outstanding. Bins of several builds are merged by
+name.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Hit when
+     - Tests that hit it
+   * - ``cg_job.cp_lvl.one``
+     - a job with L = 1 ends OK
+     - l1_centering, back_to_back
+   * - ``cg_job.cp_lvl.max``
+     - a job with L = L_MAX ends OK
+     - lmax_n12, minus_one_l24, half_q_l24
+   * - ``cg_job.cp_log_n.log_n_10``
+     - a job with logN 10 ends OK
+     - most tests
+   * - ``cg_job.cp_log_n.log_n_11``
+     - a job with logN 11 ends OK
+     - unsigned_output, back_to_back
+   * - ``cg_job.cp_log_n.log_n_12``
+     - a job with logN 12 ends OK
+     - lmax_n12, abort
+   * - ``cg_job.cp_log_n.log_n_13``
+     - a job with logN 13 ends OK
+     - none
+   * - ``cg_job.cp_log_n.log_n_14``
+     - a job with logN 14 ends OK
+     - none
+   * - ``cg_job.cp_log_n.log_n_15``
+     - a job with logN 15 ends OK
+     - none
+   * - ``cg_job.cp_log_n.log_n_16``
+     - a job with logN 16 ends OK
+     - load_unload_race
+   * - ``cg_job.cp_mode.ntt``
+     - an NTT-domain job ends OK
+     - most tests
+   * - ``cg_job.cp_mode.coef``
+     - a coefficient-domain job ends OK
+     - coef_domain, abort_at_end
+   * - ``cg_job.cp_output.signed_out``
+     - a job on a signed slot ends OK
+     - most tests
+   * - ``cg_job.cp_output.unsigned_out``
+     - a job on an unsigned slot ends OK
+     - unsigned_output, half_q_l24
+   * - ``cg_value.cp_value.minus_one``
+     - a coefficient of a job with L = L_MAX that ends OK is -1 (signed)
+       or Q_L - 1 (unsigned), so each of its residues is q_i - 1
+     - minus_one_l24, half_q_l24
+   * - ``cg_value.cp_value.half_pos``
+     - a coefficient of a signed job with L of at least 2 that ends OK is
+       (Q_L - 1)/2
+     - half_q_l24, back_to_back
+   * - ``cg_value.cp_value.half_neg``
+     - as above, -(Q_L - 1)/2
+     - half_q_l24, back_to_back
+   * - ``cg_status.cp_status.ok``
+     - an entry with status OK is popped
+     - most tests
+   * - ``cg_status.cp_status.bad_job``
+     - an entry with status BAD_JOB is popped
+     - bad_jobs
+   * - ``cg_status.cp_status.slot_invalid``
+     - an entry with status SLOT_INVALID is popped
+     - bad_jobs, commit_checks, queues
+   * - ``cg_status.cp_status.input_range``
+     - an entry with status INPUT_RANGE is popped
+     - input_range, bus_errors
+   * - ``cg_status.cp_status.bus_error``
+     - an entry with status BUS_ERROR is popped
+     - bus_errors, random_faults_1
+   * - ``cg_status.cp_status.aborted``
+     - an entry with status ABORTED is popped
+     - abort, abort_at_end
+   * - ``cg_bus_error.chan_resp.r_x_slverr``
+     - a BUS_ERROR entry names channel R and SLVERR
+     - bus_errors
+   * - ``cg_bus_error.chan_resp.r_x_decerr``
+     - a BUS_ERROR entry names channel R and DECERR
+     - bus_errors
+   * - ``cg_bus_error.chan_resp.b_x_slverr``
+     - a BUS_ERROR entry names channel B and SLVERR
+     - bus_errors
+   * - ``cg_bus_error.chan_resp.b_x_decerr``
+     - a BUS_ERROR entry names channel B and DECERR
+     - bus_errors
+   * - ``cg_event.cp_event.slverr_limb_end``
+     - an R beat answered with SLVERR is the last beat of a limb in the
+       input of a submitted job
+     - bus_errors
+   * - ``cg_event.cp_event.abort_transform``
+     - an ABORT names the running NTT-domain job before its first scratch
+       read, and the job ends ABORTED
+     - abort
+   * - ``cg_event.cp_event.abort_recon_writes``
+     - an ABORT names the running job after it reached reconstruction,
+       with more AW than B handshakes so far, and the job ends ABORTED
+     - abort, abort_at_end
+   * - ``cg_event.cp_event.submit_then_commit``
+     - a COMMIT is refused right after an accepted SUBMIT that names the
+       same slot, with no other write between them
+     - commit_order
+   * - ``cg_event.cp_event.commit_then_submit``
+     - a job is submitted on a slot whose commit is in progress and ends
+       SLOT_INVALID
+     - commit_order
+   * - ``cg_event.cp_event.job_queue_full``
+     - QUEUE_STATUS reads 16 jobs waiting
+     - queues
+   * - ``cg_event.cp_event.cpl_queue_full``
+     - QUEUE_STATUS reads 16 completion entries
+     - queues
+   * - ``cg_event.cp_event.reset_transform``
+     - reset falls while the newest started job has not reached
+       reconstruction
+     - reset_mid_job
+   * - ``cg_event.cp_event.reset_recon``
+     - reset falls while the newest started job is in reconstruction
+     - reset_mid_recon
+   * - ``cg_event.cp_event.reset_derive``
+     - reset falls while a commit is in progress
+     - reset_mid_job
+   * - ``cg_event.cp_event.refused_submit``
+     - a SUBMIT is answered SLVERR
+     - queues
+   * - ``cg_event.cp_event.refused_commit_locked``
+     - a COMMIT of a slot named by an outstanding job is answered SLVERR
+     - shadow_rewrite, commit_order
+   * - ``cg_event.cp_event.refused_commit_busy``
+     - a COMMIT of a slot whose commit is in progress is answered SLVERR
+     - commit_order
+   * - ``cg_event.cp_event.refused_shadow_cfg``
+     - a SHADOW_CFG write is answered SLVERR
+     - commit_order
+   * - ``cg_event.cp_event.refused_shadow_limb``
+     - a write of a SHADOW_Q or SHADOW_PSI register is answered SLVERR
+     - commit_order
+   * - ``cg_event.cp_event.refused_cpl_pop``
+     - a CPL_POP is answered SLVERR
+     - queues
+
+The tests are those of ``dv/top/tests.list`` run under Verilator. The logN
+bins of a build above its LOG_N_MAX cannot be hit in it, and the bins of all
+builds are summed. No test of the coverage set runs a job with logN 13, 14 or
+15, so those three points are missed and ``make coverage`` fails on them.
 
 Mutants
 -------

@@ -64,6 +64,7 @@ The test command is `make ci`, which runs `make lint`, `make test`,
 | `make test-long` | the tests of dv/top/long.list |
 | `make mutants` | planted one-line faults run against their tests |
 | `make mutant-proofs` | equivalence proofs of the two surviving mutants |
+| `make coverage` | line, branch and cover-point coverage of the coverage set under Verilator |
 
 The shipped builds are the default (LOG_N_MAX 16, L_MAX 24, NUM_BF 8), LOG_N_MAX
 12 with L_MAX 6, LOG_N_MAX 10 with L_MAX 2 and NUM_BF 2, and NUM_BF 4. The
