@@ -222,9 +222,9 @@ def main():
             print(f"note: exclusion {entry[0]} {entry[1]}-{entry[2]} matches no counted line")
 
     failed = False
-    print(f"lines: {line_hit} of {line_total} ({line_pct:.2f}%), target {args.line_target:.0f}%")
+    print(f"lines: {line_hit} of {line_total} ({line_pct:.2f}%), target {args.line_target:g}%")
     print(f"branches: {branch_hit} of {branch_total} ({branch_pct:.2f}%), target "
-          f"{args.branch_target:.0f}%")
+          f"{args.branch_target:g}%")
     if line_pct < args.line_target:
         print("FAIL: line coverage below target")
         failed = True
