@@ -23,6 +23,7 @@ module frs_cover #(
     logic [895:0] q_product;
     bit started;
     bit recon;
+    bit ended;
     bit admitted_committing;
     int abort_kind;
 
@@ -232,7 +233,7 @@ module frs_cover #(
 
   function automatic int running_index();
     for (int k = jobs.size() - 1; k >= 0; k--)
-      if (jobs[k].started)
+      if (jobs[k].started && !jobs[k].ended)
         return k;
     return -1;
   endfunction
@@ -425,6 +426,8 @@ module frs_cover #(
     if (addr == frs_r_cpl_info() && frs_f_cpl_valid(data)) begin
       last_cpl_info = data;
       cpl_info_seen = 1;
+      if (jobs.size() > 0)
+        jobs[0].ended = 1;
     end else if (addr == frs_r_queue_status()) begin
       if (frs_f_qs_jobs(data) == 16)
         hit(EV_JOB_QUEUE_FULL);
