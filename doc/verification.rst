@@ -135,7 +135,9 @@ that file.
 
 The target fails when a test fails, when a test writes no coverage data,
 when a data file holds a line that cannot be parsed, when line or branch
-coverage is below 90%, or when a cover point of the test plan is not hit.
+coverage is below 90%, or when a cover point of the test plan is not hit. A
+test named in ``dv/known_failures.txt`` is the exception to the first two.
+Its data is not counted, and the check prints its name and reason.
 The per-file figures and uncovered lines are printed and written to
 ``build/coverage/files.txt``.
 
