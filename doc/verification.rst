@@ -130,8 +130,9 @@ test runs. The top-level tests run on the default build and on the build with
 LOG_N_MAX 10, L_MAX 2 and NUM_BF 2. The unit tests add NUM_BF 2 and 4 in the
 transform engine, the macro build of the RAM wrappers and the small builds of
 the sequencer. ``dv/coverage/check.py`` merges the data of every test with
-verilator_coverage, converts it to lcov format and computes the figures from
-that file.
+verilator_coverage and converts it to lcov format. It takes the line figure
+from the lcov file and the branch figure from the merged data, because the
+lcov file lists every coverage point as a branch.
 
 The target fails when a test fails, when a test writes no coverage data,
 when a data file holds a line that cannot be parsed, when line or branch
@@ -153,9 +154,10 @@ Verilator counts the following:
   It is hit when its block has run at least once in any instance.
   Continuous assignments, declarations and module instances are not counted
   as lines.
-- A branch is each arm of an if, including an else that is not written, and
+- A branch is each arm of an if, including an else that is not written,
   each arm of a conditional operator, in procedural code and in continuous
-  assignments. Case items are counted as lines only.
+  assignments, and each case item. Verilator records case items as lines,
+  and ``check.py`` counts them in both figures.
 - ``frs_top.v``, ``frs_queue.v`` and ``frs_intt_agen.v`` hold neither, so
   they add nothing to the figures.
 - Only code that some simulated build elaborates is instrumented. A generate

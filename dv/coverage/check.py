@@ -170,13 +170,24 @@ def main():
 
     work = os.path.join(args.build, "merged")
     os.makedirs(work, exist_ok=True)
-    _, info = merge(data_files, work)
+    merged, info = merge(data_files, work)
     exclusions = read_exclusions(args.exclusions)
 
     def counted(source):
         return source.startswith("rtl/") and not source.startswith("rtl/sva/")
 
-    lines, branches = read_info(info, counted)
+    # Lines come from the lcov file. Branches come from the merged data, because
+    # the lcov file lists every point as a branch. Verilator counts case items
+    # as lines, and they are counted as branches too.
+    lines, _ = read_info(info, counted)
+    branches = {}
+    for fields, count in read_data(merged):
+        source = os.path.relpath(os.path.join(ROOT, fields.get("f", "")), ROOT)
+        is_branch = fields.get("t") == "branch" or (fields.get("t") == "line" and
+                                                     fields.get("o") == "case")
+        if is_branch and counted(source):
+            key = (source, int(fields["l"]), fields.get("n", ""), fields.get("o", ""))
+            branches[key] = branches.get(key, 0) + count
     if not lines or not branches:
         raise CoverageError("no RTL line or branch in the merged data")
     per_file = {}
