@@ -109,6 +109,18 @@ package frs_tests_pkg;
       run_job(job);
     endtask
 
+    // one NTT-domain job at every log N of the build, L = 1 and 2
+    task test_log_n_sweep();
+      for (int log_n = 10; log_n <= log_n_max; log_n++) begin
+        int lvl = min_int(log_n < 13 ? 2 : 1, l_max);
+        int params = new_params(log_n, lvl, log_n % 2, SIZES_MIXED, 40 + log_n);
+        frs_job job;
+        setup_slot(log_n % 4, params);
+        job = make_job(params, log_n % 4, lvl, 0, PAT_RANDOM, 60 + log_n);
+        run_job(job);
+      end
+    endtask
+
     // every residue q_i - 1, so X = -1, at L = 24 signed
     task test_minus_one();
       int lvl = min_int(24, l_max);
@@ -758,7 +770,7 @@ package frs_tests_pkg;
       check_quiet("DECERR on a scratch write");
 
       job = make_job(params, 0, lvl, 1, PAT_RANDOM, 183);
-      mem.arm_r_error_at(job.in_addr + 8 * (2 * n + 300), 2'd3);
+      mem.arm_r_error_at(job.in_addr + 8 * ((lvl - 1) * n + 300), 2'd3);
       submit(job);
       finish_job(job, frs_c_st_bus_error(), 0);
       check_detail(job, frs_c_chan_r(), frs_c_resp_decerr());
@@ -1605,6 +1617,7 @@ package frs_tests_pkg;
         "abort_at_end": test_abort_at_end();
         "random_faults": test_random_faults(30);
         "input_range_limb0": test_input_range_limb0();
+        "log_n_sweep": test_log_n_sweep();
         "stream": frs_stream_pkg::run_stream(tb, axil.vif, mem, log_n_max, l_max, num_bf);
         default: tb_fail($sformatf("unknown test %s", name));
       endcase
