@@ -67,5 +67,5 @@ elab:
 clean:
 	rm -rf $(BUILD)
 
-ci: lint test test-long elab mutants mutant-proofs formal
+ci: lint test test-long elab mutants mutant-proofs formal coverage
 include syn/synth.mk
