@@ -1,0 +1,102 @@
+#!/usr/bin/env bash
+set -uo pipefail
+
+unit=""; netlist=""; work=""; netlist_top=""; budget=3600; threads=3
+blackboxes=(); ignored=(); params=()
+while [ $# -gt 0 ]; do
+  case "$1" in
+    --unit) unit=$2; shift 2 ;;
+    --netlist) netlist=$2; shift 2 ;;
+    --netlist-top) netlist_top=$2; shift 2 ;;
+    --work) work=$2; shift 2 ;;
+    --blackbox) blackboxes+=("$2"); shift 2 ;;
+    --ignore-cells) ignored+=("$2"); shift 2 ;;
+    -G) params+=("$2"); shift 2 ;;
+    --budget) budget=$2; shift 2 ;;
+    --threads) threads=$2; shift 2 ;;
+    *) echo "usage: equiv_unit.sh --unit U --netlist NET.v --work DIR [--netlist-top M]" \
+            "[--blackbox M].. [--ignore-cells PATTERN].. [-G NAME=VALUE].. [--budget S]" \
+            "[--threads N]" >&2
+       exit 2 ;;
+  esac
+done
+root=$(cd "$(dirname "$0")/.." && pwd)
+
+# one line for the summary, and exit 0 only on a proof
+netlist_top=${netlist_top:-$unit}
+
+fail() {
+  echo "RESULT $unit $netlist FAIL ($1) ${2:-0} s"
+  exit 1
+}
+
+[ -n "$unit" ] && [ -n "$netlist" ] && [ -n "$work" ] || fail "missing --unit, --netlist or --work"
+[ -f "$netlist" ] || fail "no netlist $netlist"
+[ -n "${SIGNOFF_LIBS:-}" ] || fail "SIGNOFF_LIBS is empty"
+for lib in $SIGNOFF_LIBS; do
+  [ -f "$lib" ] || fail "no liberty file $lib"
+done
+netlist=$(realpath "$netlist")
+
+# the checker refuses links and inputs in its own folder
+rm -rf "$work"
+mkdir -p "$work/in"
+work=$(cd "$work" && pwd -P)
+
+lib_args=(); lib_list=""
+for lib in $SIGNOFF_LIBS; do
+  lib_args+=(--lib "$lib")
+  lib_list="$lib_list${lib_list:+, }'$lib'"
+done
+box_args=()
+for box in "${blackboxes[@]}"; do box_args+=(--blackbox "$box"); done
+param_args=()
+for p in "${params[@]}"; do param_args+=(-G "$p"); done
+
+# reference from the RTL
+cd "$root"
+if ! gatesyn ref --top "$unit" "${lib_args[@]}" "${box_args[@]}" "${param_args[@]}" \
+     -D FRS_MACROS -I rtl -f rtl/frs.f rtl/frs_ram_macro.v \
+     -o "$work/in/ref.v" --findings "$work/in/ref.findings" > "$work/ref.log" 2>&1; then
+  fail "reference not written, see $work/ref.log"
+fi
+
+# the unit's part of the netlist, with the other units left to the boxes
+stop_args=()
+for box in "${blackboxes[@]}"; do stop_args+=(--stop "$box"); done
+if ! python3 "$root/dv/gls/netlist_unit.py" "$netlist" --top "$netlist_top" "${stop_args[@]}" \
+     -o "$work/in/net.v" > "$work/split.log" 2>&1; then
+  fail "unit not found in the netlist, see $work/split.log"
+fi
+
+# an x of the RTL (reads past the end of an array) may take any value
+golden_x=free
+if grep -qE '^(x|undriven|full_case|parallel_case) ' "$work/in/ref.findings"; then
+  golden_x=dont_care
+fi
+
+ignore_line=""
+if [ ${#ignored[@]} -gt 0 ]; then
+  list=""
+  for cell in "${ignored[@]}"; do list="$list${list:+, }'$cell'"; done
+  ignore_line="ignored_cells: [$list]"
+fi
+
+sed -e "s|@GOLDEN_TOP@|$unit|" -e "s|@NETLIST_TOP@|$netlist_top|" -e "s|@LIBERTY@|$lib_list|" \
+    -e "s|@GOLDEN_X@|$golden_x|" -e "s|@IGNORED@|$ignore_line|" \
+    -e "s|@BUDGET@|$budget|" -e "s|@THREADS@|$threads|" \
+    "$root/tools/equiv_job.yaml.in" > "$work/job.yaml"
+
+cd "$work"
+start=$(date +%s)
+eqcheck --config job.yaml > eqcheck.out 2>&1
+rc=$?
+seconds=$(( $(date +%s) - start ))
+verdict=$(grep -o 'Verdict: .*' eqcheck.out | tail -1 | cut -c1-160)
+case $rc in
+  0) grep -q 'Verdict: EQUIVALENT' eqcheck.out || fail "exit 0 without a verdict line" "$seconds"
+     echo "RESULT $unit $netlist PROVED (golden_x $golden_x) $seconds s" ;;
+  1) fail "not equivalent: $verdict" "$seconds" ;;
+  2) fail "undecided: $verdict" "$seconds" ;;
+  *) fail "exit $rc: ${verdict:-see $work/eqcheck.out}" "$seconds" ;;
+esac

@@ -1,0 +1,152 @@
+# equivalence and gate-level checks of the layout build (PARAMS_pnr)
+
+SIGNOFF_DIR := $(BUILD)/signoff
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_CELL_MODEL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+
+# slow corner, the macros last
+SIGNOFF_LIBS ?= \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/fakeregfile_128x64.lib \
+  $(ASAP7_LIB_DIR)/fakeregfile_64x64.lib \
+  $(ASAP7_LIB_DIR)/fakeregfile_32x46.lib
+export SIGNOFF_LIBS
+
+SIGNOFF_CELL_MODELS ?= \
+  $(ASAP7_CELL_MODEL_DIR)/asap7sc7p5t_AO_RVT_TT_201020.v \
+  $(ASAP7_CELL_MODEL_DIR)/asap7sc7p5t_INVBUF_RVT_TT_201020.v \
+  $(ASAP7_CELL_MODEL_DIR)/asap7sc7p5t_OA_RVT_TT_201020.v \
+  $(ASAP7_CELL_MODEL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v \
+  $(ASAP7_CELL_MODEL_DIR)/asap7sc7p5t_SIMPLE_RVT_TT_201020.v \
+  $(ASAP7_CELL_MODEL_DIR)/empty.v
+
+SIGNOFF_THREADS ?= 3
+EQUIV_BUDGET ?= 3600
+
+# netlists: the synthesized layout build with the units kept, and the routed units
+SYNTH_PNR_NETLIST ?= $(SIGNOFF_DIR)/synth/frs_top.v
+PNR_DIR ?= $(BUILD)/pnr
+PNR_NETLIST_NAME ?= 6_final.v
+PNR_UNITS ?= $(SIGNOFF_UNITS)
+
+SIGNOFF_UNITS := frs_regs frs_queue frs_slots frs_derive frs_seq frs_dma_rd frs_dma_wr \
+  frs_intt frs_garner frs_recon frs_packer
+UNIT_PARAMS_frs_regs := LOG_N_MAX L_MAX NUM_BF
+UNIT_PARAMS_frs_slots := LOG_N_MAX L_MAX
+UNIT_PARAMS_frs_derive := LOG_N_MAX L_MAX
+UNIT_PARAMS_frs_seq := LOG_N_MAX L_MAX NUM_BF
+UNIT_PARAMS_frs_dma_rd := LOG_N_MAX
+UNIT_PARAMS_frs_intt := LOG_N_MAX NUM_BF
+UNIT_PARAMS_frs_garner := L_MAX
+UNIT_PARAMS_frs_recon := L_MAX
+UNIT_PARAMS_frs_packer := L_MAX
+UNIT_PARAMS_frs_top := LOG_N_MAX L_MAX NUM_BF
+unit_g = $(foreach p,$(filter $(addsuffix =%,$(UNIT_PARAMS_$(1))),$(PARAMS_pnr)),-G $(p))
+
+GLS_TEST ?= ntt_n10_l3_signed
+GLS_SEED ?= 1
+GLS_C := dv/model/frs_model.c dv/tb/frs_mem.c dv/tb/frs_regs_dpi.c
+
+.PHONY: signoff equiv-synth equiv-pnr gls reset-x
+
+signoff: equiv-synth equiv-pnr gls reset-x
+
+# fallback synthesis of the layout build with the units kept, for a tree
+# without the synthesis target
+$(SIGNOFF_DIR)/synth/frs_top.v:
+	@mkdir -p $(SIGNOFF_DIR)/synth
+	echo 'create_clock -name clk -period 2600 [get_ports clk]' > $(SIGNOFF_DIR)/synth/clock.sdc
+	gatesyn --top frs_top $(addprefix --lib ,$(SIGNOFF_LIBS)) --threads $(SIGNOFF_THREADS) \
+	  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --sdc $(SIGNOFF_DIR)/synth/clock.sdc \
+	  --same-polarity -D FRS_MACROS -I rtl -f $(RTL_F) rtl/frs_ram_macro.v \
+	  $(addprefix -G ,$(PARAMS_pnr)) $(addprefix --keep ,$(SIGNOFF_UNITS)) --keep-ports \
+	  -o $@.tmp > $(SIGNOFF_DIR)/synth/synth.log 2>&1 \
+	  || { tail -20 $(SIGNOFF_DIR)/synth/synth.log; exit 1; }
+	mv $@.tmp $@
+
+# one proof a unit, each with a result file that the summary reads
+# $(1): job name, $(2): netlist, $(3): further arguments
+define equiv_job
+	@mkdir -p $(dir $(SIGNOFF_DIR)/equiv/$(1))
+	@rm -f $(SIGNOFF_DIR)/equiv/$(1).result
+	@tools/equiv_unit.sh --netlist $(2) --work $(SIGNOFF_DIR)/equiv/$(1) --budget $(EQUIV_BUDGET) \
+	  --threads $(SIGNOFF_THREADS) $(3) > $(SIGNOFF_DIR)/equiv/$(1).result 2>&1; rc=$$?; \
+	  cat $(SIGNOFF_DIR)/equiv/$(1).result; exit $$rc
+endef
+
+# $(1): job names, $(2): summary file
+define equiv_summary
+	@status=0; : > $(2); \
+	for job in $(1); do \
+	  f=$(SIGNOFF_DIR)/equiv/$$job.result; \
+	  if [ -f $$f ] && grep -q '^RESULT .* PROVED ' $$f; then grep '^RESULT' $$f >> $(2); \
+	  else status=1; { grep '^RESULT' $$f 2>/dev/null || echo "RESULT $$job FAIL (no result)"; } >> $(2); fi; \
+	done; \
+	echo "summary in $(2):"; cat $(2); \
+	if [ $$status -ne 0 ]; then echo "equivalence: FAILED"; exit 1; fi; echo "equivalence: all proved"
+endef
+
+SYNTH_JOBS := $(addprefix synth/,$(SIGNOFF_UNITS) frs_top)
+PNR_JOBS := $(addprefix pnr/,$(PNR_UNITS))
+
+.PHONY: $(addprefix equiv-,$(SYNTH_JOBS) $(PNR_JOBS))
+
+$(foreach u,$(SIGNOFF_UNITS),$(eval equiv-synth/$(u): $(SYNTH_PNR_NETLIST) ; \
+  $$(call equiv_job,synth/$(u),$(SYNTH_PNR_NETLIST),--unit $(u) $$(call unit_g,$(u)))))
+
+equiv-synth/frs_top: $(SYNTH_PNR_NETLIST)
+	$(call equiv_job,synth/frs_top,$(SYNTH_PNR_NETLIST),--unit frs_top $(call unit_g,frs_top) \
+	  $(addprefix --blackbox ,$(SIGNOFF_UNITS)))
+
+$(foreach u,$(PNR_UNITS),$(eval equiv-pnr/$(u): ; \
+  $$(call equiv_job,pnr/$(u),$(PNR_DIR)/$(u)/$(PNR_NETLIST_NAME),--unit $(u) $$(call unit_g,$(u)) \
+  --ignore-cells 'TAPCELL*' --ignore-cells 'FILLER*' --ignore-cells 'DECAP*')))
+
+# every job runs, and the summary fails if any was not proved
+equiv-synth: $(SYNTH_PNR_NETLIST)
+	-@$(MAKE) --no-print-directory -k $(addprefix equiv-,$(SYNTH_JOBS))
+	$(call equiv_summary,$(SYNTH_JOBS),$(SIGNOFF_DIR)/equiv-synth.txt)
+
+equiv-pnr:
+	-@$(MAKE) --no-print-directory -k $(addprefix equiv-,$(PNR_JOBS))
+	$(call equiv_summary,$(PNR_JOBS),$(SIGNOFF_DIR)/equiv-pnr.txt)
+
+# gate-level simulation: the netlist top is renamed so that the shell in
+# dv/gls takes the testbench's parameters
+$(SIGNOFF_DIR)/gls/frs_top_gates.v: $(SYNTH_PNR_NETLIST)
+	@mkdir -p $(dir $@)
+	sed 's/^module frs_top(/module frs_top_gates(/' $< > $@.tmp
+	@test "$$(grep -c '^module frs_top_gates(' $@.tmp)" = 1 || { echo "no module frs_top in $<"; exit 1; }
+	mv $@.tmp $@
+
+$(SIGNOFF_DIR)/gls/libmodel.so: $(GLS_C)
+	@mkdir -p $(dir $@)
+	gcc -shared -fPIC -O2 -I sw/include -I dv/model $(GLS_C) -o $@ -lcrypto -lm
+
+# $(1): name, $(2): file list, $(3): top and options
+define gls_run
+	@mkdir -p $(SIGNOFF_DIR)/gls
+	@start=$$(date +%s); \
+	$(SIM_RUN) -f $(2) $(SIGNOFF_DIR)/gls/frs_top_gates.v $(SIGNOFF_CELL_MODELS) -nospecify $(3) \
+	  > $(SIGNOFF_DIR)/gls/$(1).log 2>&1; rc=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	if [ $$rc -eq 0 ] && grep -q '^ *TEST PASSED *$$' $(SIGNOFF_DIR)/gls/$(1).log && \
+	   ! grep -q 'TEST FAILED' $(SIGNOFF_DIR)/gls/$(1).log; then \
+	  echo "$(1): PASS in $$seconds s, log $(SIGNOFF_DIR)/gls/$(1).log"; \
+	else \
+	  grep -E 'ERROR|Error|error|FAIL' $(SIGNOFF_DIR)/gls/$(1).log | head -20; \
+	  echo "$(1): FAIL (exit $$rc) in $$seconds s, log $(SIGNOFF_DIR)/gls/$(1).log"; exit 1; \
+	fi
+endef
+
+gls: $(SIGNOFF_DIR)/gls/frs_top_gates.v $(SIGNOFF_DIR)/gls/libmodel.so
+	$(call gls_run,gls_$(GLS_TEST),dv/gls/tb_gates.f,--lib $(SIGNOFF_DIR)/gls/libmodel.so \
+	  --top tb_top $(addprefix -G ,$(PARAMS_pnr)) --seed $(GLS_SEED) +test=$(GLS_TEST))
+
+# four-state from power-up: no random start here
+reset-x: $(SIGNOFF_DIR)/gls/frs_top_gates.v
+	$(call gls_run,reset_x,dv/gls/reset_x_gates.f,--top tb_reset_x --seed 1)
