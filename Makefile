@@ -65,3 +65,5 @@ clean:
 	rm -rf $(BUILD)
 
 ci: lint test test-long elab mutants mutant-proofs
+
+include tools/signoff.mk
