@@ -2,7 +2,7 @@
 set -uo pipefail
 
 unit=""; netlist=""; work=""; netlist_top=""; budget=3600; threads=3
-blackboxes=(); ignored=(); params=()
+blackboxes=(); params=()
 while [ $# -gt 0 ]; do
   case "$1" in
     --unit) unit=$2; shift 2 ;;
@@ -10,12 +10,11 @@ while [ $# -gt 0 ]; do
     --netlist-top) netlist_top=$2; shift 2 ;;
     --work) work=$2; shift 2 ;;
     --blackbox) blackboxes+=("$2"); shift 2 ;;
-    --ignore-cells) ignored+=("$2"); shift 2 ;;
     -G) params+=("$2"); shift 2 ;;
     --budget) budget=$2; shift 2 ;;
     --threads) threads=$2; shift 2 ;;
     *) echo "usage: equiv_unit.sh --unit U --netlist NET.v --work DIR [--netlist-top M]" \
-            "[--blackbox M].. [--ignore-cells PATTERN].. [-G NAME=VALUE].. [--budget S]" \
+            "[--blackbox M].. [-G NAME=VALUE].. [--budget S]" \
             "[--threads N]" >&2
        exit 2 ;;
   esac
@@ -75,15 +74,8 @@ if grep -qE '^(x|undriven|full_case|parallel_case) ' "$work/in/ref.findings"; th
   golden_x=dont_care
 fi
 
-ignore_line=""
-if [ ${#ignored[@]} -gt 0 ]; then
-  list=""
-  for cell in "${ignored[@]}"; do list="$list${list:+, }'$cell'"; done
-  ignore_line="ignored_cells: [$list]"
-fi
-
 sed -e "s|@GOLDEN_TOP@|$unit|" -e "s|@NETLIST_TOP@|$netlist_top|" -e "s|@LIBERTY@|$lib_list|" \
-    -e "s|@GOLDEN_X@|$golden_x|" -e "s|@IGNORED@|$ignore_line|" \
+    -e "s|@GOLDEN_X@|$golden_x|" \
     -e "s|@BUDGET@|$budget|" -e "s|@THREADS@|$threads|" \
     "$root/tools/equiv_job.yaml.in" > "$work/job.yaml"
 

@@ -103,8 +103,7 @@ equiv-synth/frs_top: $(SYNTH_PNR_NETLIST)
 	  $(addprefix --blackbox ,$(SIGNOFF_UNITS)))
 
 $(foreach u,$(PNR_UNITS),$(eval equiv-pnr/$(u): ; \
-  $$(call equiv_job,pnr/$(u),$(PNR_DIR)/$(u)/$(PNR_NETLIST_NAME),--unit $(u) $$(call unit_g,$(u)) \
-  --ignore-cells 'TAPCELL*' --ignore-cells 'FILLER*' --ignore-cells 'DECAP*')))
+  $$(call equiv_job,pnr/$(u),$(PNR_DIR)/$(u)/$(PNR_NETLIST_NAME),--unit $(u) $$(call unit_g,$(u)))))
 
 # every job runs, and the summary fails if any was not proved
 equiv-synth: $(SYNTH_PNR_NETLIST)
