@@ -27,11 +27,18 @@ SIGNOFF_CELL_MODELS ?= \
 SIGNOFF_THREADS ?= 3
 EQUIV_BUDGET ?= 3600
 
-# netlists: the synthesized layout build with the units kept, and the routed units
+# The synthesized layout build comes from the synthesis targets where they
+# are present, and from a synthesis of its own otherwise.
+ifneq ($(wildcard syn/synth.mk),)
+SYNTH_PNR_NETLIST ?= $(BUILD)/synth/pnr/frs_top.v
+else
 SYNTH_PNR_NETLIST ?= $(SIGNOFF_DIR)/synth/frs_top.v
-PNR_DIR ?= $(BUILD)/pnr
-PNR_NETLIST_NAME ?= 6_final.v
+endif
+
+# routed units, with UNIT standing for the unit's name
+PNR_DIR ?= $(abspath $(BUILD))/pnr
 PNR_UNITS ?= $(SIGNOFF_UNITS)
+PNR_NETLIST_PATTERN ?= $(PNR_DIR)/UNIT/results/asap7/UNIT/base/6_final.v
 
 SIGNOFF_UNITS := frs_regs frs_queue frs_slots frs_derive frs_seq frs_dma_rd frs_dma_wr \
   frs_intt frs_garner frs_recon frs_packer
@@ -55,8 +62,12 @@ GLS_C := dv/model/frs_model.c dv/tb/frs_mem.c dv/tb/frs_regs_dpi.c
 
 signoff: equiv-synth equiv-pnr gls reset-x
 
-# fallback synthesis of the layout build with the units kept, for a tree
-# without the synthesis target
+ifneq ($(wildcard syn/synth.mk),)
+$(BUILD)/synth/pnr/frs_top.v:
+	$(MAKE) synth-pnr
+endif
+
+# own synthesis, the units kept with the ports of the RTL
 $(SIGNOFF_DIR)/synth/frs_top.v:
 	@mkdir -p $(SIGNOFF_DIR)/synth
 	echo 'create_clock -name clk -period 2600 [get_ports clk]' > $(SIGNOFF_DIR)/synth/clock.sdc
@@ -103,7 +114,7 @@ equiv-synth/frs_top: $(SYNTH_PNR_NETLIST)
 	  $(addprefix --blackbox ,$(SIGNOFF_UNITS)))
 
 $(foreach u,$(PNR_UNITS),$(eval equiv-pnr/$(u): ; \
-  $$(call equiv_job,pnr/$(u),$(PNR_DIR)/$(u)/$(PNR_NETLIST_NAME),--unit $(u) $$(call unit_g,$(u)))))
+  $$(call equiv_job,pnr/$(u),$(subst UNIT,$(u),$(PNR_NETLIST_PATTERN)),--unit $(u) $$(call unit_g,$(u)))))
 
 # every job runs, and the summary fails if any was not proved
 equiv-synth: $(SYNTH_PNR_NETLIST)
