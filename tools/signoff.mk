@@ -157,6 +157,7 @@ gls: $(SIGNOFF_DIR)/gls/frs_top_gates.v $(SIGNOFF_DIR)/gls/libmodel.so
 	$(call gls_run,gls_$(GLS_TEST),dv/gls/tb_gates.f,--lib $(SIGNOFF_DIR)/gls/libmodel.so \
 	  --top tb_top $(addprefix -G ,$(PARAMS_pnr)) --seed $(GLS_SEED) +test=$(GLS_TEST))
 
-# four-state from power-up: no random start here
+# four-state from power-up, so no random start here
 reset-x: $(SIGNOFF_DIR)/gls/frs_top_gates.v
-	$(call gls_run,reset_x,dv/gls/reset_x_gates.f,--top tb_reset_x --seed 1)
+	$(call gls_run,reset_x_1,dv/gls/reset_x_gates.f,--top tb_reset_x --seed 1 +reset_cycles=1)
+	$(call gls_run,reset_x_8,dv/gls/reset_x_gates.f,--top tb_reset_x --seed 1 +reset_cycles=8)
