@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 set -uo pipefail
 
-unit=""; netlist=""; work=""; netlist_top=""; budget=3600; threads=3
+unit=""; netlist=""; work=""; netlist_top=""; reset=""; budget=3600; threads=3
 blackboxes=(); params=()
 while [ $# -gt 0 ]; do
   case "$1" in
@@ -10,11 +10,12 @@ while [ $# -gt 0 ]; do
     --netlist-top) netlist_top=$2; shift 2 ;;
     --work) work=$2; shift 2 ;;
     --blackbox) blackboxes+=("$2"); shift 2 ;;
+    --reset) reset=$2; shift 2 ;;
     -G) params+=("$2"); shift 2 ;;
     --budget) budget=$2; shift 2 ;;
     --threads) threads=$2; shift 2 ;;
     *) echo "usage: equiv_unit.sh --unit U --netlist NET.v --work DIR [--netlist-top M]" \
-            "[--blackbox M].. [-G NAME=VALUE].. [--budget S]" \
+            "[--blackbox M].. [--reset NAME=LEVEL] [-G NAME=VALUE].. [--budget S]" \
             "[--threads N]" >&2
        exit 2 ;;
   esac
@@ -74,8 +75,15 @@ if grep -qE '^(x|undriven|full_case|parallel_case) ' "$work/in/ref.findings"; th
   golden_x=dont_care
 fi
 
+# Without a reset the proof covers every power-up state. A unit whose state
+# codes were changed by synthesis needs one and is proved after it.
+reset_line=""
+if [ -n "$reset" ]; then
+  reset_line="reset: {${reset%%=*}: ${reset#*=}}\nreset_cycles: 1"
+fi
+
 sed -e "s|@GOLDEN_TOP@|$unit|" -e "s|@NETLIST_TOP@|$netlist_top|" -e "s|@LIBERTY@|$lib_list|" \
-    -e "s|@GOLDEN_X@|$golden_x|" \
+    -e "s|@GOLDEN_X@|$golden_x|" -e "s|@RESET@|$reset_line|" \
     -e "s|@BUDGET@|$budget|" -e "s|@THREADS@|$threads|" \
     "$root/tools/equiv_job.yaml.in" > "$work/job.yaml"
 
@@ -87,7 +95,7 @@ seconds=$(( $(date +%s) - start ))
 verdict=$(grep -o 'Verdict: .*' eqcheck.out | tail -1 | cut -c1-160)
 case $rc in
   0) grep -q 'Verdict: EQUIVALENT' eqcheck.out || fail "exit 0 without a verdict line" "$seconds"
-     echo "RESULT $unit $netlist PROVED (golden_x $golden_x) $seconds s" ;;
+     echo "RESULT $unit $netlist PROVED (golden_x $golden_x${reset:+, after reset $reset}) $seconds s" ;;
   1) fail "not equivalent: $verdict" "$seconds" ;;
   2) fail "undecided: $verdict" "$seconds" ;;
   *) fail "exit $rc: ${verdict:-see $work/eqcheck.out}" "$seconds" ;;
