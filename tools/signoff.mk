@@ -55,8 +55,8 @@ UNIT_PARAMS_frs_top := LOG_N_MAX L_MAX NUM_BF
 unit_g = $(foreach p,$(filter $(addsuffix =%,$(UNIT_PARAMS_$(1))),$(PARAMS_pnr)),-G $(p)) \
   $(if $(EQUIV_RESET_$(1)),--reset $(EQUIV_RESET_$(1)))
 
-# Synthesis gives the transform engine's state machines other codes, so it is
-# proved after a reset rather than from every power-up state.
+# The transform engine is proved after a reset, because from every power-up
+# state the checker finds no relation between its registers.
 EQUIV_RESET_frs_intt := rst_n=0
 
 GLS_TEST ?= ntt_n10_l3_signed
