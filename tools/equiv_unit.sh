@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 set -uo pipefail
 
-unit=""; netlist=""; work=""; netlist_top=""; reset=""; budget=3600; threads=3
+unit=""; netlist=""; work=""; netlist_top=""; reset=""; hints=""; budget=3600; threads=3
 blackboxes=(); params=()
 while [ $# -gt 0 ]; do
   case "$1" in
@@ -11,12 +11,13 @@ while [ $# -gt 0 ]; do
     --work) work=$2; shift 2 ;;
     --blackbox) blackboxes+=("$2"); shift 2 ;;
     --reset) reset=$2; shift 2 ;;
+    --hints) hints=$2; shift 2 ;;
     -G) params+=("$2"); shift 2 ;;
     --budget) budget=$2; shift 2 ;;
     --threads) threads=$2; shift 2 ;;
     *) echo "usage: equiv_unit.sh --unit U --netlist NET.v --work DIR [--netlist-top M]" \
-            "[--blackbox M].. [--reset NAME=LEVEL] [-G NAME=VALUE].. [--budget S]" \
-            "[--threads N]" >&2
+            "[--blackbox M].. [--reset NAME=LEVEL] [--hints DIR] [-G NAME=VALUE].." \
+            "[--budget S] [--threads N]" >&2
        exit 2 ;;
   esac
 done
@@ -37,6 +38,10 @@ for lib in $SIGNOFF_LIBS; do
   [ -f "$lib" ] || fail "no liberty file $lib"
 done
 netlist=$(realpath "$netlist")
+if [ -n "$hints" ]; then
+  [ -f "$hints/ladder.txt" ] || fail "no stages in $hints"
+  hints=$(realpath "$hints")
+fi
 
 # the checker refuses links and inputs in its own folder
 rm -rf "$work"
@@ -82,8 +87,14 @@ if [ -n "$reset" ]; then
   reset_line="reset: {${reset%%=*}: ${reset#*=}}\nreset_cycles: 1"
 fi
 
+hint_line=""
+if [ -n "$hints" ]; then
+  cp -rl "$hints" "$work/in/st" 2>/dev/null || cp -r "$hints" "$work/in/st" || fail "stages not copied"
+  hint_line="hints: ['in/st']"
+fi
+
 sed -e "s|@GOLDEN_TOP@|$unit|" -e "s|@NETLIST_TOP@|$netlist_top|" -e "s|@LIBERTY@|$lib_list|" \
-    -e "s|@GOLDEN_X@|$golden_x|" -e "s|@RESET@|$reset_line|" \
+    -e "s|@GOLDEN_X@|$golden_x|" -e "s|@RESET@|$reset_line|" -e "s|@HINTS@|$hint_line|" \
     -e "s|@BUDGET@|$budget|" -e "s|@THREADS@|$threads|" \
     "$root/tools/equiv_job.yaml.in" > "$work/job.yaml"
 

@@ -52,12 +52,18 @@ UNIT_PARAMS_frs_garner := L_MAX
 UNIT_PARAMS_frs_recon := L_MAX
 UNIT_PARAMS_frs_packer := L_MAX
 UNIT_PARAMS_frs_top := LOG_N_MAX L_MAX NUM_BF
-unit_g = $(foreach p,$(filter $(addsuffix =%,$(UNIT_PARAMS_$(1))),$(PARAMS_pnr)),-G $(p)) \
-  $(if $(EQUIV_RESET_$(1)),--reset $(EQUIV_RESET_$(1)))
+unit_params = $(filter $(addsuffix =%,$(UNIT_PARAMS_$(1))),$(PARAMS_pnr))
+unit_g = $(addprefix -G ,$(call unit_params,$(1))) \
+  $(if $(EQUIV_RESET_$(1)),--reset $(EQUIV_RESET_$(1))) \
+  $(if $(filter $(1),$(EQUIV_STAGE_UNITS)),--hints $(SIGNOFF_DIR)/stages/$(1))
 
 # The transform engine is proved after a reset, because from every power-up
 # state the checker finds no relation between its registers.
 EQUIV_RESET_frs_intt := rst_n=0
+
+# Arithmetic units are proved with the stages of a synthesis of the unit
+# alone as hints, since the stages of the whole build are too large to be read.
+EQUIV_STAGE_UNITS := frs_intt frs_recon
 
 GLS_TEST ?= ntt_n10_l3_signed
 GLS_SEED ?= 1
@@ -83,6 +89,16 @@ $(SIGNOFF_DIR)/synth/frs_top.v:
 	  -o $@.tmp > $(SIGNOFF_DIR)/synth/synth.log 2>&1 \
 	  || { tail -20 $(SIGNOFF_DIR)/synth/synth.log; exit 1; }
 	mv $@.tmp $@
+
+$(SIGNOFF_DIR)/stages/%/ladder.txt:
+	@rm -rf $(dir $@); mkdir -p $(SIGNOFF_DIR)/stages
+	echo 'create_clock -name clk -period 2600 [get_ports clk]' > $(SIGNOFF_DIR)/stages/clock.sdc
+	gatesyn --top $* $(addprefix --lib ,$(SIGNOFF_LIBS)) --threads $(SIGNOFF_THREADS) \
+	  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --sdc $(SIGNOFF_DIR)/stages/clock.sdc \
+	  --same-polarity -D FRS_MACROS -I rtl -f $(RTL_F) rtl/frs_ram_macro.v \
+	  $(addprefix -G ,$(call unit_params,$*)) --stages $(dir $@) -o $(SIGNOFF_DIR)/stages/$*.v \
+	  > $(SIGNOFF_DIR)/stages/$*.log 2>&1 || { tail -20 $(SIGNOFF_DIR)/stages/$*.log; exit 1; }
+	@test -f $@
 
 # one proof a unit, each with a result file that the summary reads
 # $(1): job name, $(2): netlist, $(3): further arguments
@@ -111,14 +127,16 @@ PNR_JOBS := $(addprefix pnr/,$(PNR_UNITS))
 
 .PHONY: $(addprefix equiv-,$(SYNTH_JOBS) $(PNR_JOBS))
 
-$(foreach u,$(SIGNOFF_UNITS),$(eval equiv-synth/$(u): $(SYNTH_PNR_NETLIST) ; \
+$(foreach u,$(SIGNOFF_UNITS),$(eval equiv-synth/$(u): $(SYNTH_PNR_NETLIST) \
+  $(if $(filter $(u),$(EQUIV_STAGE_UNITS)),$(SIGNOFF_DIR)/stages/$(u)/ladder.txt) ; \
   $$(call equiv_job,synth/$(u),$(SYNTH_PNR_NETLIST),--unit $(u) $$(call unit_g,$(u)))))
 
 equiv-synth/frs_top: $(SYNTH_PNR_NETLIST)
 	$(call equiv_job,synth/frs_top,$(SYNTH_PNR_NETLIST),--unit frs_top $(call unit_g,frs_top) \
 	  $(addprefix --blackbox ,$(SIGNOFF_UNITS)))
 
-$(foreach u,$(PNR_UNITS),$(eval equiv-pnr/$(u): ; \
+$(foreach u,$(PNR_UNITS),$(eval equiv-pnr/$(u): \
+  $(if $(filter $(u),$(EQUIV_STAGE_UNITS)),$(SIGNOFF_DIR)/stages/$(u)/ladder.txt) ; \
   $$(call equiv_job,pnr/$(u),$(subst UNIT,$(u),$(PNR_NETLIST_PATTERN)),--unit $(u) $$(call unit_g,$(u)))))
 
 # every job runs, and the summary fails if any was not proved
