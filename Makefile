@@ -68,4 +68,6 @@ clean:
 	rm -rf $(BUILD)
 
 ci: lint test test-long elab mutants mutant-proofs formal coverage
+
 include syn/synth.mk
+include tools/signoff.mk
