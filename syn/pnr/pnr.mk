@@ -36,8 +36,12 @@ PNR_FLOW_VARS = \
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))
 .SECONDARY: $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/inputs/$(unit).sdc $(PNR_DIR)/inputs/$(unit).v)
 
+# the checks of the netlists run even when a unit misses, so every result is printed
 pnr: $(addprefix pnr-,$(PNR_UNITS))
-	$(MAKE) pnr-report
+	@status=0; \
+	$(MAKE) pnr-report || status=1; \
+	$(MAKE) signoff || status=1; \
+	exit $$status
 
 pnr-report:
 	$(PYTHON) syn/pnr/report.py $(PNR_DIR) $(PNR_UNITS)
