@@ -91,3 +91,50 @@ of the block.
      - ``submit_at_completion``, ``regs_race``, the lock assertions of
        ``frs_slots_chk`` and ``frs_top_chk`` (the lock count equals the
        queued and running jobs that name the slot)
+
+Findings on the built design
+----------------------------
+
+A later review of the built block, run the same way on the RTL, the tests and
+the synthesis warnings, found the faults below. None changed the architecture.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A RAM or array whose depth is not a power of two (a 24-entry constant
+       RAM, a 96-entry tile bank) is read at an address past its end. The
+       simulator returns X and the netlist any value, so the two can differ.
+       One simulator also wraps a write past the end onto a low entry.
+     - medium
+     - The RAM wrapper ignores a read or write at an address of DEPTH or
+       more, and the read data keeps its last value. The wrapper checker
+       still flags such an address, since no unit produces one.
+     - ``wrappers`` and ``wrappers_macro`` (the whole address range, with and
+       without the macro mapping), ``make elab`` free of index warnings
+   * - Coefficient-domain input with an out-of-range word in limb 0. The
+       Garner checker's row-0 range assertion had a parameter to switch it
+       off for range-error tests, but no test set it, so the case was never
+       reached with the checker on.
+     - low
+     - The parameter is removed. The assertion is always on and is
+       qualified by the sequencer's stop, and a second assertion requires a
+       limb-0 word at or above q_0 to stop the job in the next cycle.
+     - ``input_range_limb0`` (q_0 in words 0, 17 and N-1, bit 36 set, then
+       two good jobs)
+   * - Random top-level traffic ran 12 jobs per seed at log N 10 and 11 with
+       no commit, abort or bus error inside the stream, so a job reading a
+       generation other than its own under traffic would not be seen.
+     - medium
+     - A constrained-random stream test keeps jobs on all four slots in
+       flight while shadows are rewritten and committed, commits and
+       submissions race, and aborts, bus errors, range errors and full
+       queues occur.
+     - ``stream_1`` to ``stream_4``, ``stream_n12_l6``,
+       ``stream_n10_l2_bf2``, ``stream_bf4``, the long stream seeds, the
+       generation assertions of ``frs_top_chk``, the ``ctrl`` proof of
+       ``make formal``
