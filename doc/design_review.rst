@@ -114,7 +114,7 @@ the synthesis warnings, found the faults below. None changed the architecture.
      - The RAM wrapper ignores a read or write at an address of DEPTH or
        more, and the read data keeps its last value. The wrapper checker
        still flags such an address, since no unit produces one.
-     - ``wrappers`` and ``wrappers_macro`` (the whole address range, with and
+     - ``wrappers_flop`` and ``wrappers_macro`` (the whole address range, with and
        without the macro mapping), ``make elab`` free of index warnings
    * - Coefficient-domain input with an out-of-range word in limb 0. The
        Garner checker's row-0 range assertion had a parameter to switch it
