@@ -15,6 +15,7 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
+export PRE_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))macro_pins.tcl
 
 # slow and fast corners
 export CORNER = WC
