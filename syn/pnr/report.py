@@ -80,11 +80,13 @@ def unit_figures(pnr_dir, unit):
     work = pnr_dir / unit
     reports = work / "reports" / "asap7" / unit / "base"
     logs = work / "logs" / "asap7" / unit / "base"
+    stages = sorted(log.name.split(".")[0] for log in logs.glob("[0-9]_*.log"))
+    reached = f", last stage {stages[-1]}" if stages else ""
+    if not (work / "flow.status").is_file():
+        raise ReportError(f"flow did not finish{reached}")
     status, seconds = parse_status(work / "flow.status")
     if status != 0:
         route = logs / "5_2_route.json"
-        stages = sorted(log.name.split(".")[0] for log in logs.glob("[0-9]_*.log"))
-        reached = f", last stage {stages[-1]}" if stages else ""
         if route.is_file():
             drc = read_metric(route, "detailedroute__route__drc_errors")
             reached += f", {drc} router DRC violations"
