@@ -4,3 +4,4 @@
 # congested to route with the default halo, so they are pushed apart.
 PNR_SETTINGS_frs_slots := MACRO_PLACE_HALO="6 6" CORE_UTILIZATION=40
 PNR_SETTINGS_frs_intt := MACRO_PLACE_HALO="6 6"
+PNR_SETTINGS_frs_garner := MACRO_PLACE_HALO="6 6"
