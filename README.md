@@ -43,50 +43,84 @@ and verified with a SystemVerilog testbench and a C reference model.
 |---|---|
 | doc/interface.rst | ports, registers, jobs, slots, memory formats, measured figures |
 | doc/architecture.rst | units and their interfaces |
-| doc/verification.rst | testbenches, reference model, test lists, mutants |
+| doc/verification.rst | testbenches, reference model, test lists, coverage, proofs, mutants |
 | doc/design_review.rst | review findings and the tests that cover them |
-| doc/known_issues.rst | open issues and unmet targets |
+| doc/known_issues.rst | unmet targets, failing checks and weaknesses |
+| syn/pnr/README.rst | the layout of the layout build, unit by unit |
+| dv/gls/README.rst | the gate-level test and the reset test of the netlist |
 | sw/include/frs_regs.h | register header for software |
 | tools/README.rst | tool versions and which tool runs each step |
 
+## Release
+
+This is release 1.0 of the block, and the VERSION register reads 0x00010000.
+Every feature of the interface specification is built and tested, and no
+data corruption or hang is known. The layout and the equivalence proofs are
+not complete: the layout of `frs_garner` and some proofs did not finish on
+the machines used, as the measured results and doc/known_issues.rst state.
+
 ## Building and testing
 
-The test command is `make ci`, which runs `make lint`, `make test`,
-`make test-long`, `make elab`, `make mutants` and `make mutant-proofs`.
-`.ci/run` installs the packages they need and runs it.
+The test command is `make ci`. `.ci/run` installs the packages it needs and
+runs it. The targets it runs are the first seven of this table.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each shipped build |
 | `make test` | model cross-check against galois, then every unit and top-level test |
-| `make elab` | synthesis reads the design and refuses latches, loops, undriven and multiply driven nets |
-| `make test-extra` | the unit testbenches under the second simulator |
 | `make test-long` | the tests of dv/top/long.list |
+| `make elab` | synthesis reads the design and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | planted one-line faults run against their tests |
 | `make mutant-proofs` | equivalence proofs of the two surviving mutants |
+| `make formal` | SymbiYosys proofs of the queue, lock, generation, bank and burst properties |
 | `make coverage` | line, branch and cover-point coverage of the coverage set under Verilator |
+| `make test-extra` | the unit testbenches under the second simulator |
+| `make synth` | synthesis of the default and the layout build for ASAP7 at the slow corner (`synth-full`, `synth-pnr`) |
+| `make pnr` | layout of every unit of the layout build, then `make signoff` |
+| `make signoff` | equivalence of the synthesized and routed netlists, the gate-level test and the reset test from X |
 
-The shipped builds are the default (LOG_N_MAX 16, L_MAX 24, NUM_BF 8), LOG_N_MAX
-12 with L_MAX 6, LOG_N_MAX 10 with L_MAX 2 and NUM_BF 2, and NUM_BF 4. The
-synthesis, layout and equivalence flows are not part of this release yet (see
-doc/known_issues.rst).
+`make synth`, `make pnr` and `make signoff` run outside CI. The shipped
+builds are the default (LOG_N_MAX 16, L_MAX 24, NUM_BF 8), the layout build
+(LOG_N_MAX 12, L_MAX 6), LOG_N_MAX 10 with L_MAX 2 and NUM_BF 2, and NUM_BF 4.
+The full size is synthesized and timed by `make synth`. The layout runs at
+the layout build only, and unit by unit, because that build has about 1.06
+million cells. The wiring of `frs_top` between the units is not laid out.
+The tools used for each step are listed in tools/README.rst.
 
 ## Measured results
 
-All figures below are printed by the named tests (lines starting with
+The cycle figures are printed by the named tests (lines starting with
 `MEASURE` in their logs), with 200-cycle read latency and ready low on 25% of
 the cycles of every AXI channel. Each test fails when its figure misses the
-target. Timing at 384 MHz and the area have not been measured by a make target
-of this release.
+target.
 
 | Figure | Measured | Target | Test (make target) |
 |---|---|---|---|
 | Butterfly utilization, N = 2^16, L = 24, NUM_BF 8 | 97.2% | at least 85% | utilization_n16_l24 (`make test-long`) |
-| Reconstruction cycles per coefficient, N = 2^10, L = 2 / 12 / 24 | 1.62 / 6.58 / 23.08 | at most L | recon_rate_n10 (`make test`) |
-| Reconstruction cycles per coefficient, N = 2^12, L = 2 / 12 / 24 | 1.20 / 5.21 / 19.18 | at most L | recon_rate_n12 (`make test`) |
+| Reconstruction cycles per coefficient, N = 2^10, L = 2 / 12 / 24 | 1.62 / 6.60 / 23.10 | at most L | recon_rate_n10 (`make test`) |
+| Reconstruction cycles per coefficient, N = 2^12, L = 2 / 12 / 24 | 1.20 / 5.21 / 19.17 | at most L | recon_rate_n12 (`make test`) |
 | Reconstruction cycles per coefficient, N = 2^16, L = 24 | 17.96 | at most L | utilization_n16_l24 (`make test-long`) |
 | Four back-to-back L = 24 commits, cycles from each COMMIT write | 9,296 / 18,733 / 27,610 / 36,739 | at most 50,000 | commit_burst_l24 (`make test`) |
-| Job cycle count with commits on other slots, against the same job alone | 39,896 against 39,896 (0.0%) | within 2% | commit_during_job (`make test`) |
+| Job cycle count with commits on other slots, against the same job alone | 39,931 against 39,931 (0.0%) | within 2% | commit_during_job (`make test`) |
+| Line and branch coverage of rtl/ | @@COV@@ | at least 90% each | `make coverage` |
 
 Every L from 2 to 24 meets the reconstruction target at N = 2^10 and 2^12;
 the tightest case is N = 2^10 at L = 24, 4% under the limit.
+
+Synthesis for ASAP7 (RVT, slow corner) at 2.60 ns, with a setup uncertainty
+of 80 ps in the constraints. The slack is that of the synthesis tool's layout
+estimate, which counts the buffers, wires and clock tree that layout adds.
+
+| Build | Worst setup slack | Cells | Area | Make target |
+|---|---|---|---|---|
+| default (LOG_N_MAX 16, L_MAX 24, NUM_BF 8) | +28 ps | 782,911 | 482,808 um^2 | `make synth-full` |
+| layout (LOG_N_MAX 12, L_MAX 6, NUM_BF 8) | -30 ps (missed inside the 80 ps margin, in the `frs_intt` butterfly add) | 1,060,351 | 191,561 um^2 | `make synth-pnr` |
+
+Layout of the layout build, unit by unit, at 2.60 ns with the same 80 ps
+setup uncertainty, at the slow (WC) and fast (BC) corners. Slack is in ps.
+
+@@PNR@@
+
+Equivalence of the layout build's netlists with the RTL (`make signoff`):
+
+@@EQ@@
