@@ -80,7 +80,7 @@ a running job reads only the generation it was admitted under.
 
 The top-level tests are listed in ``dv/top/tests.list``. They cover the
 normal flows (NTT and coefficient domain, signed and unsigned, L = 1 to
-L_MAX, back-to-back jobs on different slots), the corner values (every
+L_MAX, every log N of the build, back-to-back jobs on different slots), the corner values (every
 residue q_i - 1, coefficients at and around +-(Q-1)/2, Q just below and
 above a multiple of 64 bits), commits racing jobs, the error and abort paths,
 reset in mid-traffic, random traffic, and the builds with NUM_BF 2 and 4,

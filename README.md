@@ -119,7 +119,22 @@ estimate, which counts the buffers, wires and clock tree that layout adds.
 Layout of the layout build, unit by unit, at 2.60 ns with the same 80 ps
 setup uncertainty, at the slow (WC) and fast (BC) corners. Slack is in ps.
 
-@@PNR@@
+| Unit | Cells | Area (um^2) | WC setup | WC hold | BC setup | BC hold | Unrouted nets | Router DRC |
+|---|---|---|---|---|---|---|---|---|
+| frs_regs | 2,132 | 222 | 169.6 | 40.1 | 310.6 | 11.5 | 0 | 0 |
+| frs_packer | 4,957 | 574 | 780.8 | 43.2 | 1,148.2 | 13.0 | 0 | 0 |
+| frs_dma_wr | 6,563 | 1,574 | 106.2 | 65.7 | 279.2 | 17.1 | 0 | 0 |
+| frs_dma_rd | 9,294 | 1,153 | 188.6 | 49.0 | 321.8 | 14.6 | 0 | 0 |
+| frs_slots | 15,840 | 3,967 | 42.2 | 89.2 | 252.3 | 40.7 | 0 | 0 |
+| frs_seq | 16,313 | 1,992 | 187.2 | 55.9 | 315.8 | 24.1 | 0 | 0 |
+| frs_queue | 17,689 | 2,333 | 692.0 | 73.1 | 1,085.4 | 20.2 | 0 | 0 |
+| frs_derive | 53,605 | 7,795 | 254.7 | 47.6 | 1,034.7 | 19.1 | 0 | 0 |
+| frs_recon | 113,712 | 16,170 | 302.1 | 40.8 | 974.1 | 19.0 | 0 | 0 |
+| frs_intt | 337,917 | 64,110 | 38.0 | 27.4 | 269.1 | 11.2 | 0 | 0 |
+| frs_garner | 689,811 | 105,822 | 132.2 | 42.3 | 842.9 | 18.8 | 0 | 0 |
+
+Every unit passes (`make pnr`, figures printed by `make pnr-report`). Total
+negative slack is 0 at both corners in every unit.
 
 Equivalence of the layout build's netlists with the RTL (`make signoff`):
 
