@@ -198,7 +198,7 @@ Register map
      - VERSION
      - RO
      - 0x00010000
-     - interface version
+     - [31:16] major and [15:0] minor release (1.0)
    * - 0x008
      - BUILD
      - RO
