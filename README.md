@@ -55,9 +55,10 @@ and verified with a SystemVerilog testbench and a C reference model.
 
 This is release 1.0 of the block, and the VERSION register reads 0x00010000.
 Every feature of the interface specification is built and tested, and no
-data corruption or hang is known. The layout and the equivalence proofs are
-not complete: the layout of `frs_garner` and some proofs did not finish on
-the machines used, as the measured results and doc/known_issues.rst state.
+data corruption or hang is known. Two sign-off checks are not met: the
+synthesis of the layout build misses its setup margin by 30 ps, and the
+equivalence of `frs_intt` with its RTL is undecided, so `make synth` and
+`make pnr` fail. doc/known_issues.rst lists both with their figures.
 
 ## Building and testing
 
@@ -138,4 +139,16 @@ negative slack is 0 at both corners in every unit.
 
 Equivalence of the layout build's netlists with the RTL (`make signoff`):
 
-@@EQ@@
+| Unit | Synthesized netlist (`make equiv-synth`) | Routed netlist (`make equiv-pnr`) |
+|---|---|---|
+| frs_regs, frs_queue, frs_seq, frs_slots, frs_dma_rd, frs_dma_wr, frs_packer | proved | proved |
+| frs_derive | proved | proved |
+| frs_recon | proved | proved |
+| frs_garner | proved | proved |
+| frs_intt | not run on the final netlist (undecided twice on an earlier one, in 2,739 s and 3,601 s) | undecided in its 2,700 s budget |
+| frs_top wiring, units as black boxes | proved | not laid out |
+
+The gate-level test (`make gls`, ntt_n10_l3_signed at the layout build, every
+word checked) and the reset test from X (`make reset-x`) pass on the
+synthesized netlist. Because the equivalence of `frs_intt` is undecided,
+`make signoff`, and with it `make pnr`, fails.
