@@ -20,9 +20,9 @@ Unmet targets and failing checks
        uncertainty of the constraints, so the path has 50 ps to spare against
        the clock itself. The default build meets with 28 ps, and the routed
        ``frs_intt`` of the layout build meets with 38 ps at WC under the
-       same uncertainty. The margin and the timing of this add move by tens
-       of ps between synthesis runs of the same text. ``make synth`` fails
-       while it is missed.
+       same uncertainty. Before the RAM wrapper change the same build met
+       with 6 ps, so the figure moves by tens of ps with changes elsewhere
+       in the text. ``make synth`` fails while it is missed.
    * - The wiring of ``frs_top`` between the units is not laid out.
      - The layout build has about 1.06 million cells, so every unit is laid
        out on its own with port budgets of 40% of the period and a minimum
