@@ -1,13 +1,14 @@
 #!/usr/bin/env bash
 set -uo pipefail
 
-unit=""; netlist=""; work=""; netlist_top=""; reset=""; hints=""; budget=3600; threads=3
+unit=""; netlist=""; work=""; netlist_top=""; within=""; reset=""; hints=""; budget=3600; threads=3
 blackboxes=(); params=()
 while [ $# -gt 0 ]; do
   case "$1" in
     --unit) unit=$2; shift 2 ;;
     --netlist) netlist=$2; shift 2 ;;
     --netlist-top) netlist_top=$2; shift 2 ;;
+    --within) within=$2; shift 2 ;;
     --work) work=$2; shift 2 ;;
     --blackbox) blackboxes+=("$2"); shift 2 ;;
     --reset) reset=$2; shift 2 ;;
@@ -15,7 +16,7 @@ while [ $# -gt 0 ]; do
     -G) params+=("$2"); shift 2 ;;
     --budget) budget=$2; shift 2 ;;
     --threads) threads=$2; shift 2 ;;
-    *) echo "usage: equiv_unit.sh --unit U --netlist NET.v --work DIR [--netlist-top M]" \
+    *) echo "usage: equiv_unit.sh --unit U --netlist NET.v --work DIR [--netlist-top M | --within M]" \
             "[--blackbox M].. [--reset NAME=LEVEL] [--hints DIR] [-G NAME=VALUE].." \
             "[--budget S] [--threads N]" >&2
        exit 2 ;;
@@ -25,9 +26,13 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 
 # one line for the summary, and exit 0 only on a proof
 netlist_top=${netlist_top:-$unit}
+label=$unit
+if [ ${#params[@]} -gt 0 ]; then
+  label="$unit($(IFS=,; echo "${params[*]}"))"
+fi
 
 fail() {
-  echo "RESULT $unit $netlist FAIL ($1) ${2:-0} s"
+  echo "RESULT $label $netlist FAIL ($1) ${2:-0} s"
   exit 1
 }
 
@@ -66,13 +71,22 @@ if ! gatesyn ref --top "$unit" "${lib_args[@]}" "${box_args[@]}" "${param_args[@
   fail "reference not written, see $work/ref.log"
 fi
 
-# the unit's part of the netlist, with the other units left to the boxes
-stop_args=()
-for box in "${blackboxes[@]}"; do stop_args+=(--stop "$box"); done
-if ! python3 "$root/dv/gls/netlist_unit.py" "$netlist" --top "$netlist_top" "${stop_args[@]}" \
+# The unit's part of the netlist, with the other units left to the boxes. A
+# module kept below another is found by the ports of the reference, because
+# synthesis names each set of parameters with a hash of its own.
+split_args=(--top "$netlist_top")
+if [ -n "$within" ]; then
+  split_args=(--top "$unit" --within "$within" --ports "$work/in/ref.v")
+fi
+for box in "${blackboxes[@]}"; do split_args+=(--stop "$box"); done
+if [ ${#blackboxes[@]} -gt 0 ]; then
+  split_args+=(--boxes "$work/in/ref.v.boxes")
+fi
+if ! python3 "$root/dv/gls/netlist_unit.py" "$netlist" "${split_args[@]}" \
      -o "$work/in/net.v" > "$work/split.log" 2>&1; then
   fail "unit not found in the netlist, see $work/split.log"
 fi
+[ -z "$within" ] || netlist_top=$unit
 
 # an x of the RTL (reads past the end of an array) may take any value
 golden_x=free
@@ -87,6 +101,12 @@ if [ -n "$reset" ]; then
   reset_line="reset: {${reset%%=*}: ${reset#*=}}\nreset_cycles: 1"
 fi
 
+# a module of logic alone has no clock
+clock_line="clock: ['clk']"
+if ! grep -qE '^ *input +clk *;' "$work/in/ref.v"; then
+  clock_line=""
+fi
+
 hint_line=""
 if [ -n "$hints" ]; then
   cp -rl "$hints" "$work/in/st" 2>/dev/null || cp -r "$hints" "$work/in/st" || fail "stages not copied"
@@ -94,7 +114,7 @@ if [ -n "$hints" ]; then
 fi
 
 sed -e "s|@GOLDEN_TOP@|$unit|" -e "s|@NETLIST_TOP@|$netlist_top|" -e "s|@LIBERTY@|$lib_list|" \
-    -e "s|@GOLDEN_X@|$golden_x|" -e "s|@RESET@|$reset_line|" -e "s|@HINTS@|$hint_line|" \
+    -e "s|@GOLDEN_X@|$golden_x|" -e "s|@CLOCK@|$clock_line|" -e "s|@RESET@|$reset_line|" -e "s|@HINTS@|$hint_line|" \
     -e "s|@BUDGET@|$budget|" -e "s|@THREADS@|$threads|" \
     "$root/tools/equiv_job.yaml.in" > "$work/job.yaml"
 
@@ -106,7 +126,7 @@ seconds=$(( $(date +%s) - start ))
 verdict=$(grep -o 'Verdict: .*' eqcheck.out | tail -1 | cut -c1-160)
 case $rc in
   0) grep -q 'Verdict: EQUIVALENT' eqcheck.out || fail "exit 0 without a verdict line" "$seconds"
-     echo "RESULT $unit $netlist PROVED (golden_x $golden_x${reset:+, after reset $reset}) $seconds s" ;;
+     echo "RESULT $label $netlist PROVED (golden_x $golden_x${reset:+, after reset $reset}) $seconds s" ;;
   1) fail "not equivalent: $verdict" "$seconds" ;;
   2) fail "undecided: $verdict" "$seconds" ;;
   *) fail "exit $rc: ${verdict:-see $work/eqcheck.out}" "$seconds" ;;

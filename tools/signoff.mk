@@ -25,7 +25,18 @@ SIGNOFF_CELL_MODELS ?= \
   $(ASAP7_CELL_MODEL_DIR)/empty.v
 
 SIGNOFF_THREADS ?= 3
+
+# wall-clock budget of a job in seconds, the same for both netlists
 EQUIV_BUDGET ?= 3600
+EQUIV_BUDGET_frs_intt := 600
+EQUIV_BUDGET_frs_intt.frs_intt_bf := 600
+EQUIV_BUDGET_frs_intt.frs_mont_mul-lane := 900
+EQUIV_BUDGET_frs_intt.frs_mont_mul-twiddle := 900
+EQUIV_BUDGET_frs_intt.frs_twiddle := 2400
+EQUIV_BUDGET_frs_intt.frs_poly_buf := 1800
+EQUIV_BUDGET_frs_intt.frs_intt_unload := 600
+EQUIV_BUDGET_frs_intt.frs_intt_agen := 600
+job_budget = $(or $(EQUIV_BUDGET_$(notdir $(1))),$(EQUIV_BUDGET))
 
 # The synthesized layout build comes from the synthesis targets where they
 # are present, and from a synthesis of its own otherwise.
@@ -57,13 +68,32 @@ unit_g = $(addprefix -G ,$(call unit_params,$(1))) \
   $(if $(EQUIV_RESET_$(1)),--reset $(EQUIV_RESET_$(1))) \
   $(if $(filter $(1),$(EQUIV_STAGE_UNITS)),--hints $(SIGNOFF_DIR)/stages/$(1))
 
-# The transform engine is proved after a reset, because from every power-up
-# state the checker finds no relation between its registers.
-EQUIV_RESET_frs_intt := rst_n=0
-
 # Arithmetic units are proved with the stages of a synthesis of the unit
 # alone as hints, since the stages of the whole build are too large to be read.
-EQUIV_STAGE_UNITS := frs_intt frs_recon
+EQUIV_STAGE_UNITS := frs_recon
+
+# Modules that a unit keeps in both its netlists (PNR_KEEP_<unit>) are proved
+# one by one, and the unit is then proved with them as black boxes. A part is
+# named by its module, with a suffix after "-" where the module is kept with
+# several sets of parameters. Its parameters are those of EQUIV_PART_G_<part>,
+# or else those of the layout build that UNIT_PARAMS_<module> names.
+EQUIV_PARTS_frs_intt := frs_intt_bf frs_mont_mul-lane frs_mont_mul-twiddle frs_twiddle \
+  frs_poly_buf frs_intt_unload frs_intt_agen
+EQUIV_PART_G_frs_mont_mul-lane := A_W=37 TAG_W=1
+EQUIV_PART_G_frs_mont_mul-twiddle := A_W=36 TAG_W=7
+UNIT_PARAMS_frs_twiddle := LOG_N_MAX NUM_BF
+UNIT_PARAMS_frs_poly_buf := LOG_N_MAX NUM_BF
+UNIT_PARAMS_frs_intt_unload := LOG_N_MAX
+UNIT_PARAMS_frs_intt_agen := LOG_N_MAX NUM_BF
+
+part_module = $(firstword $(subst -, ,$(1)))
+part_modules = $(sort $(foreach p,$(EQUIV_PARTS_$(1)),$(call part_module,$(p))))
+# $(1): unit, $(2): part
+part_args = --unit $(call part_module,$(2)) --within $(1) \
+  $(addprefix -G ,$(if $(EQUIV_PART_G_$(2)),$(EQUIV_PART_G_$(2)),$(call unit_params,$(call part_module,$(2))))) \
+  $(addprefix --blackbox ,$(filter-out $(call part_module,$(2)),$(call part_modules,$(1))))
+unit_boxes = $(addprefix --blackbox ,$(call part_modules,$(1)))
+unit_parts = $(foreach p,$(EQUIV_PARTS_$(1)),$(1).$(p))
 
 GLS_TEST ?= ntt_n10_l3_signed
 GLS_SEED ?= 1
@@ -105,7 +135,7 @@ $(SIGNOFF_DIR)/stages/%/ladder.txt:
 define equiv_job
 	@mkdir -p $(dir $(SIGNOFF_DIR)/equiv/$(1))
 	@rm -f $(SIGNOFF_DIR)/equiv/$(1).result
-	@tools/equiv_unit.sh --netlist $(2) --work $(SIGNOFF_DIR)/equiv/$(1) --budget $(EQUIV_BUDGET) \
+	@tools/equiv_unit.sh --netlist $(2) --work $(SIGNOFF_DIR)/equiv/$(1) --budget $(call job_budget,$(1)) \
 	  --threads $(SIGNOFF_THREADS) $(3) > $(SIGNOFF_DIR)/equiv/$(1).result 2>&1; rc=$$?; \
 	  cat $(SIGNOFF_DIR)/equiv/$(1).result; exit $$rc
 endef
@@ -122,14 +152,19 @@ define equiv_summary
 	if [ $$status -ne 0 ]; then echo "equivalence: FAILED"; exit 1; fi; echo "equivalence: all proved"
 endef
 
-SYNTH_JOBS := $(addprefix synth/,$(SIGNOFF_UNITS) frs_top)
-PNR_JOBS := $(addprefix pnr/,$(PNR_UNITS))
+SYNTH_PARTS := $(foreach u,$(SIGNOFF_UNITS),$(call unit_parts,$(u)))
+PNR_PARTS := $(foreach u,$(PNR_UNITS),$(call unit_parts,$(u)))
+SYNTH_JOBS := $(addprefix synth/,$(SIGNOFF_UNITS) $(SYNTH_PARTS) frs_top)
+PNR_JOBS := $(addprefix pnr/,$(PNR_UNITS) $(PNR_PARTS))
 
 .PHONY: $(addprefix equiv-,$(SYNTH_JOBS) $(PNR_JOBS))
 
 $(foreach u,$(SIGNOFF_UNITS),$(eval equiv-synth/$(u): $(SYNTH_PNR_NETLIST) \
   $(if $(filter $(u),$(EQUIV_STAGE_UNITS)),$(SIGNOFF_DIR)/stages/$(u)/ladder.txt) ; \
-  $$(call equiv_job,synth/$(u),$(SYNTH_PNR_NETLIST),--unit $(u) $$(call unit_g,$(u)))))
+  $$(call equiv_job,synth/$(u),$(SYNTH_PNR_NETLIST),--unit $(u) $$(call unit_g,$(u)) $$(call unit_boxes,$(u)))))
+
+$(foreach u,$(SIGNOFF_UNITS),$(foreach p,$(EQUIV_PARTS_$(u)),$(eval equiv-synth/$(u).$(p): $(SYNTH_PNR_NETLIST) ; \
+  $$(call equiv_job,synth/$(u).$(p),$(SYNTH_PNR_NETLIST),$$(call part_args,$(u),$(p))))))
 
 equiv-synth/frs_top: $(SYNTH_PNR_NETLIST)
 	$(call equiv_job,synth/frs_top,$(SYNTH_PNR_NETLIST),--unit frs_top $(call unit_g,frs_top) \
@@ -137,7 +172,11 @@ equiv-synth/frs_top: $(SYNTH_PNR_NETLIST)
 
 $(foreach u,$(PNR_UNITS),$(eval equiv-pnr/$(u): \
   $(if $(filter $(u),$(EQUIV_STAGE_UNITS)),$(SIGNOFF_DIR)/stages/$(u)/ladder.txt) ; \
-  $$(call equiv_job,pnr/$(u),$(subst UNIT,$(u),$(PNR_NETLIST_PATTERN)),--unit $(u) $$(call unit_g,$(u)))))
+  $$(call equiv_job,pnr/$(u),$(subst UNIT,$(u),$(PNR_NETLIST_PATTERN)),--unit $(u) $$(call unit_g,$(u)) \
+  $$(call unit_boxes,$(u)))))
+
+$(foreach u,$(PNR_UNITS),$(foreach p,$(EQUIV_PARTS_$(u)),$(eval equiv-pnr/$(u).$(p): ; \
+  $$(call equiv_job,pnr/$(u).$(p),$(subst UNIT,$(u),$(PNR_NETLIST_PATTERN)),$$(call part_args,$(u),$(p))))))
 
 # every job runs, and the summary fails if any was not proved
 equiv-synth: $(SYNTH_PNR_NETLIST)
