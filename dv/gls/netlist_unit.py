@@ -6,7 +6,8 @@ import re
 import sys
 
 MODULE_RE = re.compile(r"^\s*module\s+(\\\S+|[A-Za-z_][\w$]*)")
-INSTANCE_RE = re.compile(r"^\s*(\\\S+|[A-Za-z_][\w$]*)\s+(?:#\s*\(.*?\)\s*)?(\\\S+|[A-Za-z_][\w$]*)\s*\(")
+INSTANCE_RE = re.compile(r"^(\s*)(\\\S+|[A-Za-z_][\w$]*)(\s+(?:#\s*\(.*?\)\s*)?(?:\\\S+|[A-Za-z_][\w$]*)\s*\()")
+PORT_RE = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+)?(?:\[\s*(-?\d+)\s*:\s*(-?\d+)\s*\]\s*)?(.*?);")
 
 
 def read_modules(path):
@@ -38,43 +39,132 @@ def children(lines, modules):
     found = []
     for line in lines[1:]:
         match = INSTANCE_RE.match(line)
-        if match and match.group(1) in modules and match.group(1) not in found:
-            found.append(match.group(1))
+        if match and match.group(2) in modules and match.group(2) not in found:
+            found.append(match.group(2))
     return found
+
+
+def instance_types(lines):
+    found = set()
+    for line in lines[1:]:
+        match = INSTANCE_RE.match(line)
+        if match and match.group(2) not in ("module", "input", "output", "inout", "wire", "assign"):
+            found.add(match.group(2))
+    return found
+
+
+def ports(lines):
+    """Direction and width of each port, as a comparable signature."""
+    found = {}
+    for line in lines:
+        match = PORT_RE.match(line)
+        if not match:
+            continue
+        direction, high, low, names = match.groups()
+        width = abs(int(high) - int(low)) + 1 if high is not None else 1
+        for port in names.split(","):
+            port = port.strip()
+            if port:
+                found[port] = (direction, width)
+    return tuple(sorted(found.items()))
+
+
+def family(name, base):
+    return name == base or name.startswith(base + "__") or name.startswith(base + "$")
+
+
+def reachable(top, modules, stops=()):
+    keep = []
+    pending = [top]
+    while pending:
+        name = pending.pop()
+        if name in keep:
+            continue
+        keep.append(name)
+        pending += [c for c in children(modules[name], modules) if c not in stops]
+    return keep
+
+
+def pick(base, signature, candidates, modules, what):
+    """The one module of the family of base whose ports are those of the text."""
+    fits = [m for m in candidates if family(m, base) and ports(modules[m]) == signature]
+    if len(fits) != 1:
+        seen = [m for m in candidates if family(m, base)]
+        raise ValueError(f"{what}: {len(fits)} modules of {seen} have the ports of {base}")
+    return fits[0]
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("netlist")
     parser.add_argument("--top", required=True)
+    parser.add_argument("--within",
+                        help="the top is the variant below this module whose ports are those of --ports")
+    parser.add_argument("--ports", help="reference whose top module gives the ports of --top")
     parser.add_argument("--stop", action="append", default=[],
                         help="module left out with what is below it, and its variants (M$1, M__hash)")
+    parser.add_argument("--boxes", help="box file of the reference: stopped variants take the name of "
+                                        "the box with their ports")
     parser.add_argument("-o", "--output", required=True)
     args = parser.parse_args()
 
     modules, order = read_modules(args.netlist)
+
+    # the top, or the variant of it with the ports of the reference
     top = args.top
+    if args.ports:
+        ref_modules, ref_order = read_modules(args.ports)
+        signature = ports(ref_modules[ref_order[-1]])
+        scope = reachable(args.within, modules) if args.within else order
+        if args.within and args.within not in modules:
+            print(f"error: {args.netlist} has no module {args.within}", file=sys.stderr)
+            return 1
+        try:
+            top = pick(args.top, signature, scope, modules, "top")
+        except ValueError as error:
+            print(f"error: {error}", file=sys.stderr)
+            return 1
     if top not in modules:
         print(f"error: {args.netlist} has no module {top}", file=sys.stderr)
         return 1
 
-    stops = set()
-    for stop in args.stop:
-        stops.update(m for m in order if m == stop or m.startswith(stop + "__") or m.startswith(stop + "$"))
+    stops = {m for m in order if any(family(m, stop) for stop in args.stop)}
+    keep = reachable(top, modules, stops)
 
-    keep = set()
-    pending = [top]
-    while pending:
-        name = pending.pop()
-        if name in keep:
-            continue
-        keep.add(name)
-        pending += [c for c in children(modules[name], modules) if c not in stops]
+    # every stopped module that is instantiated has to be one box of the reference
+    rename = {}
+    if args.boxes:
+        box_modules, box_order = read_modules(args.boxes)
+        used = set()
+        for name in keep:
+            used |= instance_types(modules[name]) & stops
+        for name in sorted(used):
+            fits = [b for b in box_order if any(family(b, stop) and family(name, stop) for stop in args.stop)
+                    and ports(box_modules[b]) == ports(modules[name])]
+            if len(fits) != 1:
+                print(f"error: {len(fits)} boxes of the reference have the ports of {name}", file=sys.stderr)
+                return 1
+            if fits[0] in rename.values():
+                print(f"error: two modules of the netlist stand for the box {fits[0]}", file=sys.stderr)
+                return 1
+            rename[name] = fits[0]
+    if top != args.top:
+        rename[top] = args.top
 
     with open(args.output, "w") as out:
         for name in order:
-            if name in keep:
-                out.writelines(modules[name])
+            if name not in keep:
+                continue
+            lines = modules[name]
+            if name in rename:
+                lines = [lines[0].replace(name, rename[name], 1)] + lines[1:]
+            for line in lines:
+                match = INSTANCE_RE.match(line)
+                if match and match.group(2) in rename:
+                    line = match.group(1) + rename[match.group(2)] + match.group(3) + line[match.end():]
+                out.write(line)
+    for name, new in sorted(rename.items()):
+        print(f"{name} written as {new}")
     print(f"{top}: {len(keep)} modules written to {args.output}")
     return 0
 
