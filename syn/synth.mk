@@ -31,7 +31,8 @@ synth-full:
 	$(call SYNTH_BUILD_RULE,full,frs_top,$(PARAMS_default),$(SYNTH_KEEP_UNITS))
 
 synth-pnr:
-	$(call SYNTH_BUILD_RULE,pnr,frs_top,$(PARAMS_pnr),$(SYNTH_KEEP_UNITS) $(call SYNTH_STAGES,$(SYNTH_BUILD)/pnr/stages))
+	$(call SYNTH_BUILD_RULE,pnr,frs_top,$(PARAMS_pnr),$(SYNTH_KEEP_UNITS) $(SYNTH_KEEP_PARTS) \
+	  $(call SYNTH_STAGES,$(SYNTH_BUILD)/pnr/stages))
 
 synth-unit:
 	$(call SYNTH_BUILD_RULE,unit/$(SYNTH_TOP),$(SYNTH_TOP),$(SYNTH_PARAMS),)
