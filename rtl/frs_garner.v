@@ -355,7 +355,7 @@ module frs_garner #(
     end
   end
 
-  // lanes
+  // buffer addresses
   wire [DIG_AW-1:0] slot_row_group = {row_reg[ROW_AW-1:0], grp_reg};
   wire [DIG_AW-1:0] slot_src_group = {src_reg[ROW_AW-1:0], grp_reg};
   wire [TILE_AW-1:0] tile_rd_addr = {{(TILE_AW - DIG_AW) {1'b0}}, slot_row_group} +
@@ -366,35 +366,80 @@ module frs_garner #(
   wire [DIG_AW-1:0] rc_rd_addr = {dig_rd_row[ROW_AW-1:0], dig_rd_group};
   wire [DIG_AW-1:0] copy_wr_addr = {{ROW_AW{1'b0}}, s2_grp};
 
-  // observed by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [LANES*36-1:0] lane_copy_data;
   wire [LANES*36-1:0] lane_res_data;
+  // observed by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [LANES-1:0] lane_res_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // tile buffer, one word of four lanes per beat slot
+  wire tile_rd_en = issuing_reg && (copy_reg || (src_reg == LVL_ZERO));
+  wire [LANES*36-1:0] tile_rd_data;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < LANES / 4; slot = slot + 1) begin : g_tile
+      localparam integer BEAT_SLOT_INT = slot;
+      localparam [1:0] BEAT_SLOT = BEAT_SLOT_INT[1:0];
+
+      frs_ram_1r1w #(
+          .WIDTH (4 * 36),
+          .DEPTH (2 * HALF_WORDS),
+          .ADDR_W(TILE_AW)
+      ) u_tile (
+          .clk    (clk),
+          .wr_en  (tw_valid && (tw_col[3:2] == BEAT_SLOT)),
+          .wr_addr(tile_wr_addr),
+          .wr_data(tw_data),
+          .rd_en  (tile_rd_en),
+          .rd_addr(tile_rd_addr),
+          .rd_data(tile_rd_data[4*36*slot+:4*36])
+      );
+    end
+  endgenerate
+
+  // digit buffer, one word of all lanes per group and one ram per half, so that
+  // recon and garner read in parallel
+  wire own_rd_en = issuing_reg && !copy_reg;
+  wire [2*LANES*36-1:0] dig_word;
+
+  genvar h;
+  generate
+    for (h = 0; h < 2; h = h + 1) begin : g_dig
+      wire copy_hit = s2_copy_reg && (s2_half == h);
+      wire res_hit = res_wr_en && (res_half == h);
+      wire rc_hit = dig_rd_en && (dig_rd_half == h);
+      wire own_hit = own_rd_en && (half_reg == h);
+
+      frs_ram_1r1w #(
+          .WIDTH (LANES * 36),
+          .DEPTH (HALF_WORDS),
+          .ADDR_W(DIG_AW)
+      ) u_dig (
+          .clk    (clk),
+          .wr_en  (copy_hit || res_hit),
+          .wr_addr(copy_hit ? copy_wr_addr : res_wr_addr),
+          .wr_data(copy_hit ? lane_copy_data : lane_res_data),
+          .rd_en  (rc_hit || own_hit),
+          .rd_addr(rc_hit ? rc_rd_addr : slot_src_group),
+          .rd_data(dig_word[LANES*36*h+:LANES*36])
+      );
+    end
+  endgenerate
+
+  // lanes
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      localparam integer BEAT_SLOT_INT = lane / 4;
-      localparam [1:0] BEAT_SLOT = BEAT_SLOT_INT[1:0];
-
-      frs_garner_lane #(
-          .L_MAX  (L_MAX),
-          .TILE_AW(TILE_AW),
-          .DIG_AW (DIG_AW)
-      ) u_lane (
+      frs_garner_lane u_lane (
           .clk          (clk),
           .rst_n        (rst_n),
-          .tile_wr_en   (tw_valid && (tw_col[3:2] == BEAT_SLOT)),
-          .tile_wr_addr (tile_wr_addr),
-          .tile_wr_data (tw_data[36*(lane%4)+:36]),
-          .tile_rd_en   (issuing_reg && (copy_reg || (src_reg == LVL_ZERO))),
-          .tile_rd_addr (tile_rd_addr),
-          .dig_rd_en    (issuing_reg && !copy_reg),
+          .tile_rd_data (tile_rd_data[36*lane+:36]),
+          .dig_rd_en    (own_rd_en),
           .dig_rd_half  (half_reg),
-          .dig_rd_addr  (slot_src_group),
-          .temp_rd_en   (issuing_reg && !copy_reg && (src_reg != LVL_ZERO)),
+          .dig_rd_data  ({dig_word[LANES*36+36*lane+:36], dig_word[36*lane+:36]}),
+          .temp_rd_en   (own_rd_en && (src_reg != LVL_ZERO)),
           .temp_rd_addr (grp_reg),
           .add_en       (s1_valid_reg),
           .add_from_tile(s1_from_tile_reg),
@@ -404,17 +449,10 @@ module frs_garner #(
           .mul_b        (s2_inv_reg),
           .mul_q        (s2_q_reg),
           .mul_qinv     (s2_qinv_reg),
-          .copy_wr_en   (s2_copy_reg),
-          .copy_wr_half (s2_half),
-          .copy_wr_addr (copy_wr_addr),
           .temp_wr_en   (temp_wr_en),
           .temp_wr_addr (res_grp),
-          .res_wr_en    (res_wr_en),
-          .res_wr_half  (res_half),
-          .res_wr_addr  (res_wr_addr),
           .rc_rd_en     (dig_rd_en),
           .rc_rd_half   (dig_rd_half),
-          .rc_rd_addr   (rc_rd_addr),
           .rc_rd_data   (dig_rd_data[36*lane+:36]),
           .copy_data    (lane_copy_data[36*lane+:36]),
           .res_valid    (lane_res_valid[lane]),

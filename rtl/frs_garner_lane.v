@@ -1,20 +1,12 @@
 `include "frs_defs.vh"
 
-module frs_garner_lane #(
-    parameter L_MAX   = 24,
-    parameter TILE_AW = 10,
-    parameter DIG_AW  = 9
-) (
+module frs_garner_lane (
     input                 clk,
     input                 rst_n,
-    input                 tile_wr_en,
-    input  [ TILE_AW-1:0] tile_wr_addr,
-    input  [        35:0] tile_wr_data,
-    input                 tile_rd_en,
-    input  [ TILE_AW-1:0] tile_rd_addr,
+    input  [        35:0] tile_rd_data,
     input                 dig_rd_en,
     input                 dig_rd_half,
-    input  [  DIG_AW-1:0] dig_rd_addr,
+    input  [        71:0] dig_rd_data,
     input                 temp_rd_en,
     input  [         3:0] temp_rd_addr,
     input                 add_en,
@@ -25,31 +17,20 @@ module frs_garner_lane #(
     input  [        35:0] mul_b,
     input  [        35:0] mul_q,
     input  [        35:0] mul_qinv,
-    input                 copy_wr_en,
-    input                 copy_wr_half,
-    input  [  DIG_AW-1:0] copy_wr_addr,
     input                 temp_wr_en,
     input  [         3:0] temp_wr_addr,
-    input                 res_wr_en,
-    input                 res_wr_half,
-    input  [  DIG_AW-1:0] res_wr_addr,
     input                 rc_rd_en,
     input                 rc_rd_half,
-    input  [  DIG_AW-1:0] rc_rd_addr,
     output [        35:0] rc_rd_data,
     output [        35:0] copy_data,
     output                res_valid,
     output [        35:0] res_data
 );
 
-  localparam TILE_DEPTH = 2 * L_MAX * `FRS_GROUPS;
-  localparam DIG_DEPTH = L_MAX * `FRS_GROUPS;
   localparam A_W = `FRS_GARNER_A_W;
   localparam K_W = `FRS_K_W;
 
-  wire [   35:0] tile_rd_data;
   wire [   35:0] temp_rd_data;
-  wire [   71:0] dig_rd_data;
   wire [   35:0] dig_rd_data0 = dig_rd_data[35:0];
   wire [   35:0] dig_rd_data1 = dig_rd_data[71:36];
   wire           mont_valid;
@@ -69,21 +50,6 @@ module frs_garner_lane #(
   reg  [A_W-1:0] a_reg;
   reg  [   35:0] rc_data_reg;
 
-  // tile buffer bank, both halves
-  frs_ram_1r1w #(
-      .WIDTH (36),
-      .DEPTH (TILE_DEPTH),
-      .ADDR_W(TILE_AW)
-  ) u_tile (
-      .clk    (clk),
-      .wr_en  (tile_wr_en),
-      .wr_addr(tile_wr_addr),
-      .wr_data(tile_wr_data),
-      .rd_en  (tile_rd_en),
-      .rd_addr(tile_rd_addr),
-      .rd_data(tile_rd_data)
-  );
-
   // running value of each group
   frs_ram_1r1w #(
       .WIDTH (36),
@@ -98,31 +64,6 @@ module frs_garner_lane #(
       .rd_addr(temp_rd_addr),
       .rd_data(temp_rd_data)
   );
-
-  // digit buffer bank, one ram per half so that recon and garner read in parallel
-  genvar h;
-  generate
-    for (h = 0; h < 2; h = h + 1) begin : g_dig
-      wire copy_hit = copy_wr_en && (copy_wr_half == h);
-      wire res_hit = res_wr_en && (res_wr_half == h);
-      wire rc_hit = rc_rd_en && (rc_rd_half == h);
-      wire own_hit = dig_rd_en && (dig_rd_half == h);
-
-      frs_ram_1r1w #(
-          .WIDTH (36),
-          .DEPTH (DIG_DEPTH),
-          .ADDR_W(DIG_AW)
-      ) u_dig (
-          .clk    (clk),
-          .wr_en  (copy_hit || res_hit),
-          .wr_addr(copy_hit ? copy_wr_addr : res_wr_addr),
-          .wr_data(copy_hit ? a_reg[35:0] : mont_p),
-          .rd_en  (rc_hit || own_hit),
-          .rd_addr(rc_hit ? rc_rd_addr : dig_rd_addr),
-          .rd_data(dig_rd_data[36*h+:36])
-      );
-    end
-  endgenerate
 
   // read selects
   always @(posedge clk) begin

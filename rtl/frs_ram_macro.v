@@ -14,8 +14,9 @@ module frs_ram_macro #(
     output [ WIDTH-1:0] rd_data
 );
 
-  // macro choice by depth
-  localparam MACRO_DEPTH = (DEPTH >= 128) ? 128 : ((DEPTH >= 64) ? 64 : 32);
+  // macro choice by depth; above 64 words a row of 128-deep macros replaces
+  // two rows of 64-deep ones, in fewer macros and less area
+  localparam MACRO_DEPTH = (DEPTH > 64) ? 128 : ((DEPTH == 64) ? 64 : 32);
   localparam MACRO_WIDTH = (MACRO_DEPTH == 32) ? 46 : 64;
   localparam MACRO_AW = $clog2(MACRO_DEPTH);
   localparam ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
