@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/frs_ram_1r1w.v
+rtl/frs_ram_macro.v
 rtl/frs_mul36.v
 rtl/frs_mont_mul.v
 rtl/frs_garner_lane.v
@@ -12,4 +13,7 @@ rtl/sva/frs_mont_mul_chk.sv
 rtl/sva/frs_garner_chk.sv
 rtl/sva/frs_recon_chk.sv
 rtl/sva/frs_packer_chk.sv
+syn/models/fakeregfile_128x64.v
+syn/models/fakeregfile_64x64.v
+syn/models/fakeregfile_32x46.v
 dv/unit/recon/tb_recon.sv

@@ -1,12 +1,15 @@
 `timescale 1ns / 1ps
 
-module tb_wrappers;
+module tb_wrappers #(
+    parameter RAM_W        = 100,
+    parameter RAM_D        = 300,
+    parameter RAM_AW       = 10,
+    parameter MACRO_DEPTH  = 128,
+    parameter MACRO_COUNT  = 6
+);
 
   localparam FIFO_W = 20;
   localparam FIFO_D = 5;
-  localparam RAM_W = 100;
-  localparam RAM_D = 300;
-  localparam RAM_AW = 10;
   localparam RAM_SPAN = 1 << RAM_AW;
   localparam CYCLES = 20000;
   localparam PAST_CYCLES = 4000;
@@ -107,6 +110,16 @@ module tb_wrappers;
     expect_valid = 0;
     expect_known = 0;
     past_depth = 0;
+`ifdef FRS_MACROS
+    // macro shape and count chosen by the wrapper
+    check(u_ram.g_macro.u_macro.MACRO_DEPTH == MACRO_DEPTH, $sformatf(
+          "macro depth %0d, expected %0d", u_ram.g_macro.u_macro.MACRO_DEPTH, MACRO_DEPTH));
+    check(u_ram.g_macro.u_macro.ROWS * u_ram.g_macro.u_macro.COLS == MACRO_COUNT, $sformatf(
+          "%0d macros, expected %0d",
+          u_ram.g_macro.u_macro.ROWS * u_ram.g_macro.u_macro.COLS,
+          MACRO_COUNT
+          ));
+`endif
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
