@@ -39,8 +39,19 @@ module frs_ram_macro #(
 
   wire [ROW_W-1:0] wr_row;
   wire [ROW_W-1:0] rd_row;
-  wire [MACRO_AW-1:0] wr_index = wr_addr[MACRO_AW-1:0];
-  wire [MACRO_AW-1:0] rd_index = rd_addr[MACRO_AW-1:0];
+  wire [MACRO_AW-1:0] wr_index;
+  wire [MACRO_AW-1:0] rd_index;
+
+  // an array of under 32 words has fewer address bits than the macro
+  generate
+    if (ADDR_W < MACRO_AW) begin : g_index_pad
+      assign wr_index = {{(MACRO_AW - ADDR_W) {1'b0}}, wr_addr};
+      assign rd_index = {{(MACRO_AW - ADDR_W) {1'b0}}, rd_addr};
+    end else begin : g_index
+      assign wr_index = wr_addr[MACRO_AW-1:0];
+      assign rd_index = rd_addr[MACRO_AW-1:0];
+    end
+  endgenerate
 
   generate
     if (PAD_W > WIDTH) begin : g_pad
