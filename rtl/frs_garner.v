@@ -428,6 +428,23 @@ module frs_garner #(
     end
   endgenerate
 
+  // running value of each group, one word of all lanes
+  wire [LANES*36-1:0] temp_rd_data;
+
+  frs_ram_1r1w #(
+      .WIDTH (LANES * 36),
+      .DEPTH (`FRS_GROUPS),
+      .ADDR_W(4)
+  ) u_temp (
+      .clk    (clk),
+      .wr_en  (temp_wr_en),
+      .wr_addr(res_grp),
+      .wr_data(lane_res_data),
+      .rd_en  (own_rd_en && (src_reg != LVL_ZERO)),
+      .rd_addr(grp_reg),
+      .rd_data(temp_rd_data)
+  );
+
   // lanes
   genvar lane;
   generate
@@ -439,8 +456,7 @@ module frs_garner #(
           .dig_rd_en    (own_rd_en),
           .dig_rd_half  (half_reg),
           .dig_rd_data  ({dig_word[LANES*36+36*lane+:36], dig_word[36*lane+:36]}),
-          .temp_rd_en   (own_rd_en && (src_reg != LVL_ZERO)),
-          .temp_rd_addr (grp_reg),
+          .temp_rd_data (temp_rd_data[36*lane+:36]),
           .add_en       (s1_valid_reg),
           .add_from_tile(s1_from_tile_reg),
           .add_sub_digit(!s1_copy_reg),
@@ -449,8 +465,6 @@ module frs_garner #(
           .mul_b        (s2_inv_reg),
           .mul_q        (s2_q_reg),
           .mul_qinv     (s2_qinv_reg),
-          .temp_wr_en   (temp_wr_en),
-          .temp_wr_addr (res_grp),
           .rc_rd_en     (dig_rd_en),
           .rc_rd_half   (dig_rd_half),
           .rc_rd_data   (dig_rd_data[36*lane+:36]),

@@ -7,8 +7,7 @@ module frs_garner_lane (
     input                 dig_rd_en,
     input                 dig_rd_half,
     input  [        71:0] dig_rd_data,
-    input                 temp_rd_en,
-    input  [         3:0] temp_rd_addr,
+    input  [        35:0] temp_rd_data,
     input                 add_en,
     input                 add_from_tile,
     input                 add_sub_digit,
@@ -17,8 +16,6 @@ module frs_garner_lane (
     input  [        35:0] mul_b,
     input  [        35:0] mul_q,
     input  [        35:0] mul_qinv,
-    input                 temp_wr_en,
-    input  [         3:0] temp_wr_addr,
     input                 rc_rd_en,
     input                 rc_rd_half,
     output [        35:0] rc_rd_data,
@@ -30,7 +27,6 @@ module frs_garner_lane (
   localparam A_W = `FRS_GARNER_A_W;
   localparam K_W = `FRS_K_W;
 
-  wire [   35:0] temp_rd_data;
   wire [   35:0] dig_rd_data0 = dig_rd_data[35:0];
   wire [   35:0] dig_rd_data1 = dig_rd_data[71:36];
   wire           mont_valid;
@@ -49,21 +45,6 @@ module frs_garner_lane (
   reg  [K_W-1:0] k_reg;
   reg  [A_W-1:0] a_reg;
   reg  [   35:0] rc_data_reg;
-
-  // running value of each group
-  frs_ram_1r1w #(
-      .WIDTH (36),
-      .DEPTH (`FRS_GROUPS),
-      .ADDR_W(4)
-  ) u_temp (
-      .clk    (clk),
-      .wr_en  (temp_wr_en),
-      .wr_addr(temp_wr_addr),
-      .wr_data(mont_p),
-      .rd_en  (temp_rd_en),
-      .rd_addr(temp_rd_addr),
-      .rd_data(temp_rd_data)
-  );
 
   // read selects
   always @(posedge clk) begin
