@@ -142,6 +142,27 @@ an error too. Arrays over 4,096 bits are built from ASAP7 fakeregfile macros
 when ``FRS_MACROS`` is defined (the layout build), and from a behavioural array
 otherwise.
 
+The macro is chosen by the depth of the array. A word is split into columns
+of the macro width, with the spare bits of the last column written as zero,
+and an array deeper than one macro takes several rows of macros with a row
+select after the registered read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Depth
+     - Macro
+   * - up to 63
+     - fakeregfile_32x46, in rows of 32 words
+   * - 64
+     - fakeregfile_64x64
+   * - 65 and more
+     - fakeregfile_128x64, in rows of 128 words
+
+A depth from 65 to 127 takes one row of 128-word macros rather than two rows
+of 64-word macros, which is half the macros in less area. In the shipped
+builds only the Garner digit buffer at L_MAX 6 (96 words) has such a depth.
+
 ::
 
    module frs_ram_1r1w #(
@@ -904,8 +925,44 @@ step in the cycle after its issue, adds them in the next cycle and starts the
 multiplier in the third, because the digit read through the row select of the
 macro leaves no time for the add. The result of a step is therefore written
 15 cycles after its issue, one cycle before the next step of the same group
-reads it. The digit buffer has one RAM per half and bank, so Garner and
-recon read in parallel. Recon registers the multiplier operand, which makes
+reads it.
+
+The 16 lanes read their buffers at the same address in the same cycle, and
+write the digit buffer and the running values together, so each of these
+RAMs holds a word of all 16 lanes (lane k in bits ``36k +: 36``). A tile
+beat writes the four lanes of one beat slot (lane / 4), so the tile buffer
+has one RAM per beat slot with a word of four lanes. The digit buffer has one
+RAM per half, so Garner and recon read in parallel. The lanes keep the
+adder, the multiplier and the read registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Count
+     - Words x bits
+     - Macros at L_MAX 2, 6, 24
+   * - tile buffer ``g_tile[s].u_tile``
+     - 4
+     - 32 L_MAX x 144
+     - 3, 6, 18
+   * - digit buffer ``g_dig[h].u_dig``
+     - 2
+     - 16 L_MAX x 576
+     - 13, 9, 27
+   * - running values ``u_temp``
+     - 1
+     - 16 x 576
+     - 13, 13, 13
+
+A tile RAM holds both tile halves, and row i and group g of half h are at
+word ``16 L_MAX h + 16 i + g``. A digit RAM holds row i and group g at word
+``16 i + g``. The macro counts of the table are per RAM. The tile buffer at
+L_MAX 2 is built from 64 x 64 macros, the digit buffer at L_MAX 2 and the
+running values from 32 x 46 macros, and the other RAMs of the table from
+128 x 64 macros.
+
+Recon registers the multiplier operand, which makes
 a Horner step at least 5 cycles long, and centers in a separate result
 buffer from which a 16-coefficient staging register feeds the packer. ``rc_done`` pulses when the last coefficient
 enters the packer.
