@@ -208,7 +208,7 @@ Unit testbenches
      - transform engine, polynomial buffer and twiddle unit
      - C negacyclic inverse NTT
    * - dv/unit/recon
-     - Garner, reconstruction and packer chain
+     - Garner, reconstruction and packer chain, behavioural and macro builds
      - direct CRT sum in BIGNUM
    * - dv/unit/derive
      - derivation engine
