@@ -223,14 +223,26 @@ def report(folder, top, count):
         unit = end_unit if start_unit == end_unit else f"{start_unit}->{end_unit}"
         print(f"    {entry['slack']:8.1f}  {unit:<22} {start} -> {end}")
 
-    units = [(name, entry) for name, entry in modules.items() if name != top]
+    # a unit counts the modules kept below it, once for each instance
+    def whole(name, depth=0):
+        if name not in modules or depth > 32:
+            raise ReportError(f"{folder}: module {name} has no section or nests too deep")
+        entry = modules[name]
+        cells, unit_area = entry["cells"], entry["area"]
+        for sub, number in entry["submodules"].items():
+            sub_cells, sub_area = whole(sub, depth + 1)
+            cells += number * sub_cells
+            unit_area += number * sub_area
+        return cells, unit_area
+
     own = modules[top]
-    if abs(sum(entry["area"] for _, entry in units) + own["area"] - area) > 0.01 * max(area, 1.0):
+    units = [(name, whole(name)) for name in own["submodules"]]
+    if abs(sum(unit_area for _, (_, unit_area) in units) + own["area"] - area) > 0.01 * max(area, 1.0):
         raise ReportError(f"{folder}: the units' area does not add up to the design's")
     print("  cells and area by unit:")
     print(f"    {'unit':<16} {'cells':>9} {'area':>11}")
-    for name, entry in units:
-        print(f"    {name:<16} {entry['cells']:>9} {entry['area']:>11.1f}")
+    for name, (cells, unit_area) in units:
+        print(f"    {name:<16} {cells:>9} {unit_area:>11.1f}")
     label = f"{top} glue" if units else top
     print(f"    {label:<16} {own['cells']:>9} {own['area']:>11.1f}")
     return estimate_slack
