@@ -47,11 +47,12 @@ module frs_intt #(
   localparam LO_W = (LOG_N_MAX + 1) / 2;
   localparam HI_W = LOG_N_MAX / 2;
   localparam PB_RD_LAT = 3;
+  localparam BF_ADD_LAT = 2;
 
   // pipeline taps, in cycles after a group of butterflies is issued
   localparam TAP_TW = 2;
   localparam TAP_BF = TAP_TW + LAT;
-  localparam TAP_LANE_IN = TAP_BF - 1;
+  localparam TAP_LANE_IN = TAP_BF - BF_ADD_LAT;
   localparam TAP_RD = TAP_LANE_IN - PB_RD_LAT - 1;
   localparam TAP_LANE_OUT = TAP_BF + LAT;
   localparam TAP_WR = TAP_LANE_OUT - 1;

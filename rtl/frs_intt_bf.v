@@ -21,6 +21,8 @@ module frs_intt_bf (
 
   localparam LAT = `FRS_MONT_LAT;
   localparam SUM_W = 37;
+  localparam LOW_W = 18;
+  localparam HIGH_W = SUM_W - LOW_W;
 
   // local copies of the transform constants, to keep their fanout low
   reg [35:0] q_reg;
@@ -35,30 +37,73 @@ module frs_intt_bf (
     last_tw_reg <= last_tw;
   end
 
-  // U + V and U - V + q, both below 2q
-  reg             valid_reg;
-  reg             last_reg;
-  reg [SUM_W-1:0] sum_reg;
-  reg [SUM_W-1:0] sum_minus_q_reg;
-  reg [SUM_W-1:0] diff_reg;
+  // Synthesis builds these adds as ripple-carry chains to save area, and a 37-bit chain fills
+  // the clock period, so each add is split at bit LOW_W over two cycles. q is shared by every
+  // lane and arrives late, so it passes a single full-adder level ahead of the low halves.
+
+  // U + V - q and U - V + q in carry-save form, with one sum vector for both
+  wire [ SUM_W-1:0] save = {1'b1, ~(in_u ^ in_v ^ q_reg)};
+  wire [ SUM_W-1:0] sum_minus_q_carry = {(in_u & in_v) | ((in_u | in_v) & ~q_reg), 1'b1};
+  wire [ SUM_W-1:0] diff_plus_q_carry = {(in_u & q_reg) | ((in_u | q_reg) & ~in_v), 1'b1};
+
+  // low halves
+  reg               valid_reg;
+  reg               last_reg;
+  reg  [   LOW_W:0] sum_low_reg;
+  reg  [   LOW_W:0] sum_minus_q_low_reg;
+  reg  [   LOW_W:0] diff_plus_q_low_reg;
+  reg  [HIGH_W-1:0] u_high_reg;
+  reg  [HIGH_W-1:0] v_high_reg;
+  reg  [HIGH_W-1:0] save_high_reg;
+  reg  [HIGH_W-1:0] sum_minus_q_carry_high_reg;
+  reg  [HIGH_W-1:0] diff_plus_q_carry_high_reg;
 
   always @(posedge clk) begin
-    sum_reg         <= {1'b0, in_u} + {1'b0, in_v};
-    sum_minus_q_reg <= {1'b0, in_u} + {1'b0, in_v} - {1'b0, q_reg};
-    diff_reg        <= {1'b0, in_u} + {1'b0, q_reg} - {1'b0, in_v};
-    last_reg        <= in_last;
+    sum_low_reg                <= {1'b0, in_u[LOW_W-1:0]} + {1'b0, in_v[LOW_W-1:0]};
+    sum_minus_q_low_reg        <= {1'b0, save[LOW_W-1:0]} + {1'b0, sum_minus_q_carry[LOW_W-1:0]};
+    diff_plus_q_low_reg        <= {1'b0, save[LOW_W-1:0]} + {1'b0, diff_plus_q_carry[LOW_W-1:0]};
+    u_high_reg                 <= {1'b0, in_u[35:LOW_W]};
+    v_high_reg                 <= {1'b0, in_v[35:LOW_W]};
+    save_high_reg              <= save[SUM_W-1:LOW_W];
+    sum_minus_q_carry_high_reg <= sum_minus_q_carry[SUM_W-1:LOW_W];
+    diff_plus_q_carry_high_reg <= diff_plus_q_carry[SUM_W-1:LOW_W];
+    last_reg                   <= in_last;
+  end
+
+  // high halves: U + V, U + V - q, and U - V + q below 2q
+  localparam [HIGH_W-2:0] PAD = {(HIGH_W - 1) {1'b0}};
+
+  wire [HIGH_W-1:0] sum_high = u_high_reg + v_high_reg + {PAD, sum_low_reg[LOW_W]};
+  wire [HIGH_W-1:0] sum_minus_q_high = save_high_reg + sum_minus_q_carry_high_reg
+                                     + {PAD, sum_minus_q_low_reg[LOW_W]};
+  wire [HIGH_W-1:0] diff_plus_q_high = save_high_reg + diff_plus_q_carry_high_reg
+                                     + {PAD, diff_plus_q_low_reg[LOW_W]};
+
+  reg mul_valid_reg;
+  reg mul_last_reg;
+  reg [SUM_W-1:0] sum_reg;
+  reg [SUM_W-1:0] sum_minus_q_reg;
+  reg [SUM_W-1:0] diff_plus_q_reg;
+
+  always @(posedge clk) begin
+    sum_reg         <= {sum_high, sum_low_reg[LOW_W-1:0]};
+    sum_minus_q_reg <= {sum_minus_q_high, sum_minus_q_low_reg[LOW_W-1:0]};
+    diff_plus_q_reg <= {diff_plus_q_high, diff_plus_q_low_reg[LOW_W-1:0]};
+    mul_last_reg    <= last_reg;
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid_reg <= 1'b0;
+      valid_reg     <= 1'b0;
+      mul_valid_reg <= 1'b0;
     end else begin
-      valid_reg <= in_valid;
+      valid_reg     <= in_valid;
+      mul_valid_reg <= valid_reg;
     end
   end
 
   // twiddle multiplier: T_hi T_lo in a normal stage, (U + V) N^-1 in the last one
-  wire        mul_last = valid_reg && last_reg;
+  wire        mul_last = mul_valid_reg && mul_last_reg;
   wire        tw_out_valid;
   wire [35:0] tw_out;
 
@@ -93,12 +138,12 @@ module frs_intt_bf (
   ) u_bf_mul (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (valid_reg),
-      .in_a     (diff_reg),
-      .in_b     (last_reg ? last_tw_reg : tw_out),
+      .in_valid (mul_valid_reg),
+      .in_a     (diff_plus_q_reg),
+      .in_b     (mul_last_reg ? last_tw_reg : tw_out),
       .in_q     (q_reg),
       .in_qinv  (qinv_reg),
-      .in_tag   (last_reg),
+      .in_tag   (mul_last_reg),
       .out_valid(bf_out_valid),
       .out_p    (bf_out),
       .out_tag  (bf_out_last)
