@@ -1,8 +1,9 @@
 `include "frs_defs.vh"
 
 module frs_intt_chk #(
-    parameter LOG_N_MAX = 16,
-    parameter NUM_BF    = 8
+    parameter LOG_N_MAX     = 16,
+    parameter NUM_BF        = 8,
+    parameter READ_TO_WRITE
 ) (
     input                   clk,
     input                   rst_n,
@@ -32,12 +33,11 @@ module frs_intt_chk #(
 );
 
   // every word a stage reads was written at least N / (4 NUM_BF) groups earlier, which must
-  // exceed the distance from a read to its write
-  localparam int HAZARD_DISTANCE = 2 * `FRS_MONT_LAT + 4;
+  // reach the distance from a read to its write
   localparam int MIN_DISTANCE = (1 << 10) / (4 * NUM_BF);
 
   initial begin
-    if (MIN_DISTANCE < HAZARD_DISTANCE) begin
+    if (MIN_DISTANCE < READ_TO_WRITE) begin
       $error("intt: NUM_BF %0d is too large for back-to-back stages", NUM_BF);
     end
   end
@@ -123,8 +123,9 @@ module frs_intt_chk #(
 endmodule
 
 bind frs_intt frs_intt_chk #(
-    .LOG_N_MAX(LOG_N_MAX),
-    .NUM_BF   (NUM_BF)
+    .LOG_N_MAX    (LOG_N_MAX),
+    .NUM_BF       (NUM_BF),
+    .READ_TO_WRITE(TAP_LANE_OUT - TAP_RD)
 ) u_intt_chk (
     .*,
     .lane_write(valid_line_reg[TAP_WR])
