@@ -783,12 +783,26 @@ since ``ul_start``. The polynomial buffer has 4 NUM_BF banks per half and a
 conflict-free mapping for the 2 NUM_BF reads and writes of every transform
 cycle and for four consecutive addresses.
 
+Each lane (``frs_intt_bf``) spends two cycles on its adds before its
+Montgomery multipliers start. It forms U + V - q and U - V + q in carry-save
+form, so that q, which all lanes share, passes a single full-adder level.
+Synthesis builds the adds as ripple-carry chains, and a 37-bit chain fills
+the clock period, so U + V and both carry-save pairs are added in their low
+18 bits in the first cycle and in their upper 19 bits in the second. The butterfly multiplier then
+takes U - V + q (below 2q) and the twiddle that the other multiplier has
+formed from the two seeds, and in the last stage the twiddle multiplier takes
+U + V and ``xf_ninv`` instead. The sign of U + V - q picks the reduced
+U + V in the third cycle, and a delay line brings it to the write beside the
+product.
+
 Stages follow each other without a drain. Every word that a stage reads was
 written by the previous stage at least N/(4 NUM_BF) groups earlier, which is
 32 cycles or more in every build, and the read-to-write pipeline of a lane is
-17 cycles, so no read can overtake a pending write. ``frs_intt_chk`` checks
-the per-word order in simulation. The seed tables are replicated per lane,
-and a seed build takes 2^LO + 2^(LOG_N_MAX-LO) plus about 60 cycles.
+18 cycles, so no read can overtake a pending write. The checker of the
+polynomial buffer checks the per-word order in simulation, and
+``frs_intt_chk`` refuses a build in which the distance at N = 2^10 is shorter
+than the pipeline. The seed tables are replicated per lane, and a seed build
+takes 2^LO + 2^(LOG_N_MAX-LO) plus about 60 cycles.
 
 Garner, reconstruction and packer
 ---------------------------------
