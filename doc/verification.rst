@@ -205,8 +205,10 @@ Unit testbenches
      - Montgomery multiplier
      - 128-bit C arithmetic
    * - dv/unit/intt
-     - transform engine, polynomial buffer and twiddle unit
-     - C negacyclic inverse NTT
+     - transform engine, polynomial buffer and twiddle unit, and one
+       butterfly lane alone (``tb_intt_bf``)
+     - C negacyclic inverse NTT, and for the lane the C Montgomery product
+       of dv/unit/mont
    * - dv/unit/recon
      - Garner, reconstruction and packer chain
      - direct CRT sum in BIGNUM
