@@ -892,7 +892,9 @@ module frs_slots_tb;
     jr_percent = 70;
     eng_words  = 48;
     eng_delay  = 20;
-    for (int round = 0; round < 12; round++) begin
+
+    // 24 commits give about a thousand compared job reads, twice the 500 required
+    for (int round = 0; round < 24; round++) begin
       bit ok;
       commit(round % 4, ok);
       `TB_CHECK(ok, ("commit refused"))
@@ -901,7 +903,8 @@ module frs_slots_tb;
     repeat (50) @(negedge clk);
     jr_percent = 0;
     repeat (3) @(negedge clk);
-    `TB_CHECK(dvcr_compares >= 12 * 48, ("only %0d engine reads compared", dvcr_compares))
+    $display("%0d engine reads and %0d job reads compared", dvcr_compares, jr_compares);
+    `TB_CHECK(dvcr_compares >= 24 * 48, ("only %0d engine reads compared", dvcr_compares))
     `TB_CHECK(jr_compares >= 500, ("only %0d job reads compared", jr_compares))
     eng_shadow_reads = 1'b1;
     eng_words = 8;
