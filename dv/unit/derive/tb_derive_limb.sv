@@ -137,22 +137,27 @@ module tb_derive_limb;
       .level    (wq_level)
   );
 
-  logic   [  35:0] sh_q_mem       [L_MAX];
-  logic            sh_q_big_mem   [L_MAX];
-  logic   [  35:0] sh_psi_mem     [L_MAX];
-  logic            sh_psi_big_mem [L_MAX];
-  int              wcount         [DEPTH];
-  logic   [CW-1:0] cram           [DEPTH];
+  logic   [  35:0] sh_q_mem              [L_MAX];
+  logic            sh_q_big_mem          [L_MAX];
+  logic   [  35:0] sh_psi_mem            [L_MAX];
+  logic            sh_psi_big_mem        [L_MAX];
+  int              wcount                [DEPTH];
+  logic   [CW-1:0] cram                  [DEPTH];
 
   longint          cycle = 0;
   int              checks = 0;
   int              errors = 0;
   int              stall_max = 24;
+  int              hold = 0;
   int              stall_left = 0;
   logic            stall;
   logic            running = 1'b0;
   int              next_rec = 0;
   int              peak_level = 0;
+  logic            rec_valid_seen = 1'b0;
+  logic            rec_writing = 1'b0;
+  int              record_waits = 0;
+  int              total_waits = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -176,13 +181,14 @@ module tb_derive_limb;
   // the queue drains only while the ring leaves the constant RAM port free, and the limb unit
   // must not overflow it however long that takes, so stalls of up to stall_max cycles are drawn
   // and one starts with each record, while that limb's product stream is issued
+  // +hold=N fixes that stall at N cycles, so a long hold fills the queue before the next record
   always @(posedge clk) begin
     if (!rst_n) begin
       stall_left <= 0;
     end else if (stall_left > 0) begin
       stall_left <= stall_left - 1;
     end else if (wq_push && wq_addr < INV_BASE && wq_addr[3:0] == `FRS_CR_Q) begin
-      stall_left <= $urandom_range(stall_max);
+      stall_left <= (hold > 0) ? hold : $urandom_range(stall_max);
     end else if ($urandom_range(15) == 0) begin
       stall_left <= $urandom_range(stall_max / 2);
     end
@@ -206,6 +212,24 @@ module tb_derive_limb;
     end
     if (rst_n && wq_level > peak_level) begin
       peak_level <= wq_level;
+    end
+  end
+
+  // a record is written from the rise of rec_valid to its K word
+  wire record_start = rec_valid && !rec_valid_seen;
+  wire record_k_push = wq_push && (wq_addr < INV_BASE) && (wq_addr[3:0] == `FRS_CR_K);
+
+  always @(posedge clk) begin
+    rec_valid_seen <= rec_valid;
+    if (!rst_n) begin
+      rec_writing <= 1'b0;
+    end else if (record_k_push) begin
+      rec_writing <= 1'b0;
+    end else if (record_start) begin
+      rec_writing <= 1'b1;
+    end
+    if (rst_n && wq_full && (rec_writing || record_start)) begin
+      record_waits <= record_waits + 1;
     end
   end
 
@@ -250,8 +274,9 @@ module tb_derive_limb;
       wcount[a] = 0;
       cram[a]   = 'x;
     end
-    peak_level = 0;
-    next_rec   = 0;
+    peak_level   = 0;
+    next_rec     = 0;
+    record_waits = 0;
 
     @(posedge clk);
     log_n   <= logn_value[`FRS_LOGN_W-1:0];
@@ -302,8 +327,9 @@ module tb_derive_limb;
     if (bad != 0) begin
       errors++;
     end
-    $display("%s: logN %0d, L %0d, %0d words, queue level up to %0d", name, logn_value, lvl_value,
-             words, peak_level);
+    total_waits += record_waits;
+    $display("%s: logN %0d, L %0d, %0d words, queue level up to %0d, %0d record stall cycles",
+             name, logn_value, lvl_value, words, peak_level, record_waits);
   endtask
 
   initial begin
@@ -312,6 +338,7 @@ module tb_derive_limb;
       count = 8;
     end
     void'($value$plusargs("stall=%d", stall_max));
+    void'($value$plusargs("hold=%d", hold));
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
@@ -323,6 +350,13 @@ module tb_derive_limb;
     end
 
     repeat (10) @(posedge clk);
+    if (hold > 0) begin
+      checks++;
+      if (total_waits == 0) begin
+        $error("the queue was never full while a record was written");
+        errors++;
+      end
+    end
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
     end else begin
