@@ -454,6 +454,16 @@ form on free multiply-lane slots and runs the duplicate and multiply-back
 checks. The engine keeps its own copies of the moduli and prefix products,
 so it holds ``dv_cr_en`` low. An L = 24 commit takes about 11.2k cycles.
 
+The limb unit multiplies the Newton result y back by q and reports INVERSE
+at its limb if q y is not -1 modulo 2^36. No commit can make this check fail.
+The limb unit starts only after log N has passed its range check, so log N is
+at least 10, and the Newton steps run only for a q that has passed its range
+and congruence checks. Such a q is odd, because q mod 2N is 1, and 1 - q^2 is
+a multiple of 2^(log N + 2), so -q is correct to at least 12 bits. Each step
+squares the error 1 + q y, and two steps give at least 48 correct bits (a
+log N of 7 would still give 36). The check is kept as a guard on the
+multiplier, and its two lines are excluded from coverage.
+
 Sequencer
 ---------
 
