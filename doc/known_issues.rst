@@ -46,19 +46,11 @@ Verification gaps
 
    * - Gap
      - Reason
-   * - ``slots_const_ram`` fails under Verilator with seed 4
-       (``cov_slots_const_ram`` of ``make coverage``).
-     - The bench requires at least 500 random reads of the constant RAM and
-       that seed gives 499 under Verilator. The check is on the amount of
-       stimulus, and the test passes under the default simulator. Its
-       coverage data is not counted.
-   * - ``make coverage`` leaves two points of ``frs_derive_limb`` unhit: the
-       branch taken when the Newton inverse of q fails its check, and the
-       implicit else of a full write queue in the write state.
-     - No test of the coverage set reaches them. Whether the first can be
-       reached at all, given the order of the checks, has not been analysed,
-       and the second needs a stall of the constant writes that no test
-       forces. Both are above the 90% targets and are not excluded.
+   * - The INVERSE failure of the Newton multiply-back in ``frs_derive_limb``
+       is never simulated.
+     - No commit can make that check fail (microarchitecture, Derivation
+       engine), so its two lines are excluded from ``make coverage``. A fault
+       in the path that reports it would not be seen by any test.
    * - ``make ci`` took 54 minutes on an 8-core machine that was running
        other simulations, synthesis and layout at the same time, against an
        aim of half an hour. ``make coverage`` took 28 minutes of that.

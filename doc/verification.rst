@@ -223,6 +223,14 @@ Unit testbenches
      - read and write engines
      - AXI4 memory model and command models
 
+The limb unit of the derivation engine is also tested alone, with the write
+queue of ``frs_derive`` in its testbench. The consumer of the queue stands in
+for the constant RAM port. In ``derive_queue_pressure`` it stalls at random
+for up to 24 cycles. In ``derive_record_stall`` it stops for 150 cycles at
+the first word of a limb record, so the queue fills and the next record waits
+for room, and the test fails if no record word ever waited. Both tests
+check every word the limb unit writes against the C reference.
+
 Formal proofs
 -------------
 
