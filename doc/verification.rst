@@ -87,6 +87,15 @@ reset in mid-traffic, random traffic, and the builds with NUM_BF 2 and 4,
 LOG_N_MAX 12 with L_MAX 6, and LOG_N_MAX 10 with L_MAX 2. The measured
 figures of the README come from the ``MEASURE`` lines these tests print.
 
+``recon_lanes`` runs every L from 1 to L_MAX twice at N = 2^10, queued
+behind one another on signed and unsigned slots in both input modes, while
+the write channel answers late and refuses most W beats. Its coefficients
+(pattern ``FRS_M_PAT_LANES`` of the model) take the values -1, +-(Q-1)/2 and
+their neighbours, 0, 1, 2 or a random value in an order that differs within
+every beat, every group of 16 and from one tile of 256 to the next, so a
+swap of lanes, beat slots, tiles or digit halves in reconstruction changes
+the output. It runs on every shipped build size and under both simulators.
+
 Stream test
 -----------
 

@@ -207,7 +207,8 @@ def check_crt(model, check, rng):
 def check_jobs(model, check):
     for log_n, lvl, signed, coef, pattern, sizes in (
             (4, 3, 1, 0, 0, 0), (5, 1, 1, 0, 2, 1), (5, 1, 0, 0, 2, 2), (6, 24, 1, 0, 1, 1),
-            (6, 24, 0, 1, 2, 1), (4, 7, 1, 1, 3, 0), (10, 4, 0, 0, 0, 0)):
+            (6, 24, 0, 1, 2, 1), (4, 7, 1, 1, 3, 0), (10, 4, 0, 0, 0, 0),
+            (9, 5, 1, 0, 4, 0), (9, 24, 0, 1, 4, 1)):
         n = 1 << log_n
         # galois transforms with its own root, so the job takes psi with psi^2 equal to it
         params = model.frs_m_params_new(log_n, lvl, signed, sizes, log_n * 100 + lvl)

@@ -800,6 +800,49 @@ static void fill_pattern(struct job *j, const struct crt_basis *basis, int patte
       residues_of(x, j, (int)k);
       break;
 
+    case FRS_M_PAT_LANES:
+      /* The class steps by 1 per coefficient, by 5 per group of 16 and by 7
+       * per tile of 256, so no two coefficients of a beat, of a lane group or
+       * at one offset of nearby tiles share a class. */
+      switch ((k + 5 * (k >> 4) + 7 * (k >> 8)) % 16) {
+      case 0:
+        BN_sub(x, basis->q_product, BN_value_one());
+        break;
+      case 1:
+        BN_sub(x, basis->half, BN_value_one());
+        break;
+      case 2:
+        BN_zero(x);
+        break;
+      case 3:
+        BN_copy(x, basis->half);
+        break;
+      case 4:
+        BN_one(x);
+        break;
+      case 5:
+        BN_sub(x, basis->half, BN_value_one());
+        BN_sub_word(x, 1);
+        break;
+      case 6:
+        BN_copy(x, basis->half);
+        BN_add_word(x, 1);
+        break;
+      case 7:
+        BN_set_word(x, 2);
+        break;
+      default:
+        BN_zero(x);
+        for (int i = 0; i < j->words; i++) {
+          BN_lshift(x, x, 64);
+          BN_add_word(x, next_random(state));
+        }
+        break;
+      }
+      BN_nnmod(x, x, basis->q_product, ctx);
+      residues_of(x, j, (int)k);
+      break;
+
     case FRS_M_PAT_SMALL:
       /* small magnitudes around zero, as a decrypted plaintext has */
       BN_set_word(x, random_below(state, 2048));

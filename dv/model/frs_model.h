@@ -23,6 +23,7 @@ extern "C" {
 #define FRS_M_PAT_MINUS_ONE 1
 #define FRS_M_PAT_EXTREME 2
 #define FRS_M_PAT_SMALL 3
+#define FRS_M_PAT_LANES 4
 
 /* codes of frs_m_check_coef */
 #define FRS_M_CHK_OK 0

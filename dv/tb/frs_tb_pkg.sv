@@ -146,6 +146,7 @@ package frs_tb_pkg;
   localparam int PAT_MINUS_ONE = 1;
   localparam int PAT_EXTREME = 2;
   localparam int PAT_SMALL = 3;
+  localparam int PAT_LANES = 4;
 
   // pass and fail accounting
   int unsigned tb_errors;

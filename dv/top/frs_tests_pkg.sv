@@ -1579,6 +1579,68 @@ package frs_tests_pkg;
       run_job(job);
     endtask
 
+    // Every L from 1 to L_MAX at N = 2^10, on a signed and an unsigned slot in
+    // turn, submitted while earlier jobs run and with a slow write channel.
+    // The coefficient values change with the position in a beat, in a group of
+    // 16 and from tile to tile. The second pass runs L downwards with the
+    // signs swapped and other moduli.
+    task test_recon_lanes();
+      int params[4];
+      frs_job pending[$];
+      int unsigned status;
+      int submitted = 0;
+      int overlapped = 0;
+
+      params[0] = new_params(10, l_max, 1, SIZES_MIXED, 350);
+      params[1] = new_params(10, l_max, 0, SIZES_LARGE, 351);
+      params[2] = new_params(10, l_max, 0, SIZES_MIXED, 352);
+      params[3] = new_params(10, l_max, 1, SIZES_SMALL, 353);
+      for (int s = 0; s < 4; s++)
+        setup_slot(s, params[s]);
+      mem.clear_log();
+
+      for (int pass = 0; pass < 2; pass++)
+        for (int step = 0; step < l_max; step++) begin
+          int lvl = pass == 0 ? step + 1 : l_max - step;
+          int slot = 2 * pass + (lvl % 2 == 0);
+          int coef = (lvl / 2 + pass) % 2;
+          frs_job job = make_job(params[slot], slot, lvl, coef, PAT_LANES, 360 + 30 * pass + lvl);
+
+          // write responses late and W often refused, reads as usual
+          mem.b_latency = $urandom_range(400, 1200);
+          mem.w_low_pct = $urandom_range(50, 85);
+          mem.aw_low_pct = $urandom_range(20, 60);
+          mem.b_gap_pct = $urandom_range(40);
+          submit(job);
+          pending.push_back(job);
+          submitted++;
+          reg_read(frs_r_queue_status(), status);
+          if (frs_f_qs_busy(status) && frs_f_qs_jobs(status) > 0)
+            overlapped++;
+          if (pending.size() > 4) begin
+            frs_job done = pending.pop_front();
+            finish_job(done, frs_c_st_ok(), 0);
+            free_job(done);
+          end
+        end
+      while (pending.size() > 0) begin
+        frs_job done = pending.pop_front();
+        finish_job(done, frs_c_st_ok(), 0);
+        free_job(done);
+      end
+
+      $display("%0d of %0d jobs submitted behind a running job, up to %0d write bursts in flight",
+               overlapped, submitted, mem.wr_outstanding_max);
+      tb_check(2 * overlapped >= submitted,
+               $sformatf("only %0d of %0d jobs were queued behind a running job", overlapped,
+                         submitted));
+      tb_check(mem.wr_outstanding_max == 8,
+               $sformatf("at most %0d write bursts in flight, the write channel never filled",
+                         mem.wr_outstanding_max));
+      reg_read(frs_r_queue_status(), status);
+      tb_check(status == 0, $sformatf("QUEUE_STATUS %h after every job finished", status));
+    endtask
+
     task run(string name);
       mem_defaults();
       case (name)
@@ -1618,6 +1680,7 @@ package frs_tests_pkg;
         "random_faults": test_random_faults(30);
         "input_range_limb0": test_input_range_limb0();
         "log_n_sweep": test_log_n_sweep();
+        "recon_lanes": test_recon_lanes();
         "stream": frs_stream_pkg::run_stream(tb, axil.vif, mem, log_n_max, l_max, num_bf);
         default: tb_fail($sformatf("unknown test %s", name));
       endcase
