@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import math
 import re
 import sys
 from pathlib import Path
@@ -247,7 +248,8 @@ def main():
     except ReportError as error:
         print(f"report.py: {error}", file=sys.stderr)
         return 2
-    if estimate_slack < 0:
+    # a miss of under 1 ps is written as a slack of -0, and is still a miss
+    if math.copysign(1.0, estimate_slack) < 0:
         print(f"  the {PERIOD_PS:.0f} ps clock is missed")
         return 1
     print(f"  the {PERIOD_PS:.0f} ps clock is met")
