@@ -946,10 +946,17 @@ word ``W j`` of the stream. It sustains one beat a cycle.
 Garner spends one extra step per tile copying row 0 into the digit buffer,
 so a tile takes 16 (L(L-1)/2 + 1) cycles. A lane registers the operands of a
 step in the cycle after its issue, adds them in the next cycle and starts the
-multiplier in the third, because the digit read through the row select of the
-macro leaves no time for the add. The result of a step is therefore written
-15 cycles after its issue, one cycle before the next step of the same group
-reads it.
+multiplier in the third, because the reads through the row select of the
+macros leave no time for the whole add. K_i - v_j is formed as the digit is
+registered, so the add stage adds two operands, t and K_i - v_j. The result
+of a step is therefore written 15 cycles after its issue, one cycle before
+the next step of the same group reads it.
+
+The multiplier operands that all lanes share (the inverse, q_i and -q_i^-1)
+are passed to the lanes on nets marked ``keep``, and synthesis is told not to
+join registers behind such nets. Each lane then keeps its own operand
+registers. Joined into one, they drove the multipliers of all 16 lanes and
+set the latest path of the default build.
 
 The 16 lanes read their buffers at the same address in the same cycle, and
 write the digit buffer and the running values together, so each of these

@@ -445,6 +445,12 @@ module frs_garner #(
       .rd_data(temp_rd_data)
   );
 
+  // Each lane keeps its own registers of these operands, because one joined
+  // register would drive the multipliers of all 16 lanes.
+  (* keep *)wire [35:0] lane_mul_b = s2_inv_reg;
+  (* keep *)wire [35:0] lane_mul_q = s2_q_reg;
+  (* keep *)wire [35:0] lane_mul_qinv = s2_qinv_reg;
+
   // lanes
   genvar lane;
   generate
@@ -462,9 +468,9 @@ module frs_garner #(
           .add_sub_digit(!s1_copy_reg),
           .add_k        (s1_k_reg),
           .mul_valid    (s2_mul_reg),
-          .mul_b        (s2_inv_reg),
-          .mul_q        (s2_q_reg),
-          .mul_qinv     (s2_qinv_reg),
+          .mul_b        (lane_mul_b),
+          .mul_q        (lane_mul_q),
+          .mul_qinv     (lane_mul_qinv),
           .rc_rd_en     (dig_rd_en),
           .rc_rd_half   (dig_rd_half),
           .rc_rd_data   (dig_rd_data[36*lane+:36]),

@@ -41,8 +41,7 @@ module frs_garner_lane (
   reg            rc_en_d_reg;
   reg            add_en_d_reg;
   reg  [   35:0] t_reg;
-  reg  [   35:0] v_reg;
-  reg  [K_W-1:0] k_reg;
+  reg  [K_W-1:0] kv_reg;
   reg  [A_W-1:0] a_reg;
   reg  [   35:0] rc_data_reg;
 
@@ -65,21 +64,23 @@ module frs_garner_lane (
     end
   end
 
-  // operands are registered and added in the next cycle, because a digit read
-  // through the row select of the macro leaves no time for the add
-  wire [35:0] t_val = add_from_tile ? tile_rd_data : temp_rd_data;
-  wire [35:0] v_val = add_sub_digit ? (dig_half_d_reg ? dig_rd_data1 : dig_rd_data0) : 36'd0;
+  // Operands are registered and added in the next cycle, because a read
+  // through the row select of the macro leaves no time for the whole add.
+  // K_i - v_j goes into the operand register, so the add stage adds two
+  // operands only. K_i, a multiple of q_i of at least 2^36, keeps it positive.
+  wire [   35:0] t_val = add_from_tile ? tile_rd_data : temp_rd_data;
+  wire [   35:0] v_val = add_sub_digit ? (dig_half_d_reg ? dig_rd_data1 : dig_rd_data0) : 36'd0;
+  wire [K_W-1:0] kv_val = add_k - {1'b0, v_val};
 
   always @(posedge clk) begin
     if (add_en) begin
-      t_reg <= t_val;
-      v_reg <= v_val;
-      k_reg <= add_k;
+      t_reg  <= t_val;
+      kv_reg <= kv_val;
     end
   end
 
-  // t + K_i - v_j, which K_i (a multiple of q_i of at least 2^36) keeps positive and below 2^38
-  wire [A_W-1:0] a_next = {2'b00, t_reg} + {1'b0, k_reg} - {2'b00, v_reg};
+  // t + K_i - v_j, below 2^38
+  wire [A_W-1:0] a_next = {2'b00, t_reg} + {1'b0, kv_reg};
 
   always @(posedge clk) begin
     if (add_en_d_reg) begin
