@@ -84,8 +84,9 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_thread_count $threads
 
 # registers hold the value of the source, never its complement, so that the
-# equivalence checker can pair them
-set_design_rules -same_polarity
+# equivalence checker can pair them; registers behind a net marked keep are
+# not joined with equal ones, so that shared operands keep one register a lane
+set_design_rules -same_polarity -apart_behind_keeps
 
 set kept {}
 foreach name $keep {
