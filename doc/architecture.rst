@@ -801,8 +801,9 @@ is given: T_lo[k] = psi^-k for k < 2^LO and T_hi[k] = psi^-(k 2^LO) for
 k < 2^(LOG_N_MAX - LO), in Montgomery form. The transform runs the merged
 Gentleman-Sande inverse over ``log_n`` stages in poly half ``xf_half`` with
 seed buffer ``xf_sel``. Stage twiddles are psi^-brv(h + i), formed from the
-seeds. In the last stage the lower output uses ``xf_last_tw`` and the upper
-output is multiplied by ``xf_ninv``. Input words are in bit-reversed order and
+seeds. The last stage pairs words j and j + N/2. There the difference,
+written to word j + N/2, is multiplied by ``xf_last_tw`` (psi^-(N/2) N^-1), and
+the sum, written to word j, by ``xf_ninv``. Input words are in bit-reversed order and
 output words in natural order, both at word address k of the half.
 ``bf_issued`` is the number of butterflies issued in the cycle.
 

@@ -587,7 +587,10 @@ to 16 beats long, never crossing a 4 KB boundary, with all 32 write strobes
 set. ``AxID`` is 0, ``AxCACHE`` is 0b0011 and ``AxPROT`` is 0. At most 16 read
 bursts and 8 write bursts are outstanding. An AW is issued only once every W
 beat of its burst is held in the block, so a write burst that has been
-issued always completes. W beats may precede their AW. ``RREADY`` and
+issued always completes. The W beats of a burst are sent only after its
+AWVALID is raised, and AWVALID stays high until AWREADY, also while a job is
+stopped, so a W handshake may precede the AW handshake of its burst but a
+W beat is never sent for a burst whose AW is not pending or done. ``RREADY`` and
 ``BREADY`` are high in every cycle out of reset, and RID and BID are ignored.
 
 Within the transform phase the block reads limb i+1 of the input while it
