@@ -475,6 +475,16 @@ form on free multiply-lane slots and runs the duplicate and multiply-back
 checks. The engine keeps its own copies of the moduli and prefix products,
 so it holds ``dv_cr_en`` low. An L = 24 commit takes about 11.2k cycles.
 
+The limb unit multiplies the Newton result y back by q and reports INVERSE
+at its limb if q y is not -1 modulo 2^36. No commit can make this check fail.
+The limb unit starts only after log N has passed its range check, so log N is
+at least 10, and the Newton steps run only for a q that has passed its range
+and congruence checks. Such a q is odd, because q mod 2N is 1, and 1 - q^2 is
+a multiple of 2^(log N + 2), so -q is correct to at least 12 bits. Each step
+squares the error 1 + q y, and two steps give at least 48 correct bits (a
+log N of 7 would still give 36). The check is kept as a guard on the
+multiplier, and its two lines are excluded from coverage.
+
 Sequencer
 ---------
 
@@ -791,8 +801,9 @@ is given: T_lo[k] = psi^-k for k < 2^LO and T_hi[k] = psi^-(k 2^LO) for
 k < 2^(LOG_N_MAX - LO), in Montgomery form. The transform runs the merged
 Gentleman-Sande inverse over ``log_n`` stages in poly half ``xf_half`` with
 seed buffer ``xf_sel``. Stage twiddles are psi^-brv(h + i), formed from the
-seeds. In the last stage the lower output uses ``xf_last_tw`` and the upper
-output is multiplied by ``xf_ninv``. Input words are in bit-reversed order and
+seeds. The last stage pairs words j and j + N/2. There the difference,
+written to word j + N/2, is multiplied by ``xf_last_tw`` (psi^-(N/2) N^-1), and
+the sum, written to word j, by ``xf_ninv``. Input words are in bit-reversed order and
 output words in natural order, both at word address k of the half.
 ``bf_issued`` is the number of butterflies issued in the cycle.
 
@@ -936,10 +947,17 @@ word ``W j`` of the stream. It sustains one beat a cycle.
 Garner spends one extra step per tile copying row 0 into the digit buffer,
 so a tile takes 16 (L(L-1)/2 + 1) cycles. A lane registers the operands of a
 step in the cycle after its issue, adds them in the next cycle and starts the
-multiplier in the third, because the digit read through the row select of the
-macro leaves no time for the add. The result of a step is therefore written
-15 cycles after its issue, one cycle before the next step of the same group
-reads it.
+multiplier in the third, because the reads through the row select of the
+macros leave no time for the whole add. K_i - v_j is formed as the digit is
+registered, so the add stage adds two operands, t and K_i - v_j. The result
+of a step is therefore written 15 cycles after its issue, one cycle before
+the next step of the same group reads it.
+
+The multiplier operands that all lanes share (the inverse, q_i and -q_i^-1)
+are passed to the lanes on nets marked ``keep``, and synthesis is told not to
+join registers behind such nets. Each lane then keeps its own operand
+registers. Joined into one, they drove the multipliers of all 16 lanes and
+set the latest path of the default build.
 
 The 16 lanes read their buffers at the same address in the same cycle, and
 write the digit buffer and the running values together, so each of these
