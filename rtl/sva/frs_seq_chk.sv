@@ -40,11 +40,14 @@ module frs_seq_chk #(
     input                   ul_start,
     input                   ul_half,
     input                   ul_busy,
+    input [    LOG_N_MAX:0] ul_count,
+    input [`FRS_LOGN_W-1:0] log_n,
     input                   rc_start,
     input [ `FRS_LVL_W-1:0] rc_lvl
 );
 
   localparam [16:0] N_MAX = 17'd1 << LOG_N_MAX;
+  localparam [LOG_N_MAX:0] UL_ONE = 1;
 
   // failures are also counted, so a testbench can fold them into its verdict
   integer failures = 0;
@@ -168,8 +171,11 @@ module frs_seq_chk #(
   a_rc_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) rc_start |=> !rc_start)
   else fail("a_rc_pulse");
+  // The unload stays busy until its last beat is taken by the write engine,
+  // so a transform may start in its half once every word has been read out.
   a_xf_not_unloading :
-  assert property (@(posedge clk) disable iff (!rst_n) xf_start && ul_busy |-> xf_half != ul_half)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xf_start && ul_busy && (xf_half == ul_half) |-> ul_count == (UL_ONE << log_n))
   else fail("a_xf_not_unloading");
   a_rc_level :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -223,6 +229,8 @@ bind frs_seq frs_seq_chk #(
     .ul_start     (ul_start),
     .ul_half      (ul_half),
     .ul_busy      (ul_busy),
+    .ul_count     (ul_count),
+    .log_n        (log_n),
     .rc_start     (rc_start),
     .rc_lvl       (rc_lvl)
 );
