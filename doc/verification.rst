@@ -194,11 +194,9 @@ of 300 jobs.
        at N = 2^10 against the verdict of the model
 
 Composite moduli are committed only in the directed case. The interface
-specification does not say which inverses are derived or how. The model tests
-the inverses of N and psi_i by Fermat's little theorem, which fails for the
-composite moduli it makes, and expects INVERSE, but the block commits a
-composite q_0 as VALID. The case ``stream_composite`` fails for that reason
-and is listed in ``dv/known_failures.txt``.
+specification states the commit outcome for a composite modulus, and the
+model derives the transform inverses as it does. ``stream_composite``
+commits a composite q_0, which is VALID, and runs a job on it.
 
 Unit testbenches
 ----------------
@@ -674,8 +672,8 @@ name.
 
 The tests are those of ``dv/top/tests.list`` run under Verilator. The logN
 bins of a build above its LOG_N_MAX cannot be hit in it, and the bins of all
-builds are summed. No test of the coverage set runs a job with logN 13, 14 or
-15, so those three points are missed and ``make coverage`` fails on them.
+builds are summed. ``cov_log_n_sweep`` runs a job at every logN of the
+default build, so the bins of logN 13, 14 and 15 are hit there.
 
 Mutants
 -------
