@@ -138,3 +138,68 @@ the synthesis warnings, found the faults below. None changed the architecture.
        ``stream_n10_l2_bf2``, ``stream_bf4``, the long stream seeds, the
        generation assertions of ``frs_top_chk``, the ``ctrl`` proof of
        ``make formal``
+
+Review of the two-cycle butterfly adds and the shared Garner buffers
+--------------------------------------------------------------------
+
+The two-cycle adds of the butterfly lane and the Garner buffers shared by
+the lanes were reviewed the same way, from the requirements and the
+specification alone. The stage distance of the transform (at least 32 groups
+against a read-to-write pipeline of 18 cycles), the Garner addresses and
+macro counts at L_MAX 2, 6 and 24, and the reconstruction budget were worked
+through and hold. The findings and one found by a new top-level test are
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Eight write bursts outstanding, a ninth complete in the buffer and
+       held by the limit, five of its W beats sent, then a bus error and a
+       stop. The specification said that W beats may precede their AW, so
+       the ninth burst could be left without an AW.
+     - high as written, none in the design
+     - The write engine raises AWVALID when it releases a burst, sends W
+       beats only after that, and holds AWVALID until AWREADY also under
+       stop. The interface specification now states that order.
+     - ``dma_wr_stop``, ``abort``, ``bus_errors`` and the AWVALID
+       stability assertion of ``frs_axi_chk``
+   * - The Garner step forms t + K_i - v_j, a three-operand add, in one
+       cycle, and its result is written one cycle before the next step of
+       the group reads it. Splitting the add over two cycles would make that
+       read return the old word.
+     - medium
+     - K_i - v_j is formed as the digit is registered, where the read has
+       more than 1 ns to spare, so the add stage adds two operands and the
+       schedule is unchanged.
+     - the recon unit list, ``recon_rate_n10``, ``recon_rate_n12``,
+       ``recon_lanes``, ``make synth-full``
+   * - The last stage of the transform was described by butterfly leg, which
+       reads the other way round by word address.
+     - low
+     - The architecture states that word j gets the sum times N^-1 and word
+       j + N/2 the difference times psi^-(N/2) N^-1.
+     - every NTT-domain top-level test against the model
+   * - The read-to-write check of ``frs_intt_chk`` refuses a stage distance
+       shorter than the pipeline but accepts an equal one.
+     - low
+     - None needed. The lane writes one cycle before the end of the
+       pipeline, so at an equal distance the read comes one cycle after the
+       write.
+     - the per-word order assertion of ``frs_poly_buf_chk``
+   * - Default build, N = 2^10, L 8 to 24 in the NTT domain, with the write
+       channel held back (B latency of 400 to 1,200 cycles, WREADY low on up
+       to 85% of cycles). A transform starts in the half of the limb that is
+       still being unloaded, and ``a_xf_not_unloading`` fires although every
+       word is right.
+     - low (checker)
+     - The unload stays busy until the write engine takes its last beat,
+       after it has read every word, and the load gate already keeps the
+       next limb out until then. The assertion now requires that the unload
+       of that half has read every word, and it fires when the transform is
+       let start before the load ends.
+     - ``recon_lanes`` (seed 65), ``load_unload_race``
