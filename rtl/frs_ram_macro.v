@@ -14,8 +14,9 @@ module frs_ram_macro #(
     output [ WIDTH-1:0] rd_data
 );
 
-  // macro choice by depth
-  localparam MACRO_DEPTH = (DEPTH >= 128) ? 128 : ((DEPTH >= 64) ? 64 : 32);
+  // macro choice by depth; above 64 words a row of 128-deep macros replaces
+  // two rows of 64-deep ones, in fewer macros and less area
+  localparam MACRO_DEPTH = (DEPTH > 64) ? 128 : ((DEPTH == 64) ? 64 : 32);
   localparam MACRO_WIDTH = (MACRO_DEPTH == 32) ? 46 : 64;
   localparam MACRO_AW = $clog2(MACRO_DEPTH);
   localparam ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
@@ -38,8 +39,19 @@ module frs_ram_macro #(
 
   wire [ROW_W-1:0] wr_row;
   wire [ROW_W-1:0] rd_row;
-  wire [MACRO_AW-1:0] wr_index = wr_addr[MACRO_AW-1:0];
-  wire [MACRO_AW-1:0] rd_index = rd_addr[MACRO_AW-1:0];
+  wire [MACRO_AW-1:0] wr_index;
+  wire [MACRO_AW-1:0] rd_index;
+
+  // an array of under 32 words has fewer address bits than the macro
+  generate
+    if (ADDR_W < MACRO_AW) begin : g_index_pad
+      assign wr_index = {{(MACRO_AW - ADDR_W) {1'b0}}, wr_addr};
+      assign rd_index = {{(MACRO_AW - ADDR_W) {1'b0}}, rd_addr};
+    end else begin : g_index
+      assign wr_index = wr_addr[MACRO_AW-1:0];
+      assign rd_index = rd_addr[MACRO_AW-1:0];
+    end
+  endgenerate
 
   generate
     if (PAD_W > WIDTH) begin : g_pad
