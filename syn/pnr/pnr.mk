@@ -33,7 +33,7 @@ PNR_FLOW_VARS = \
   OPENROAD_EXE=$(PNR_OPENROAD_EXE) \
   $(PNR_SETTINGS_$(1))
 
-.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: pnr pnr-report pnr-top pnr-top-report $(addprefix pnr-,$(PNR_UNITS))
 .SECONDARY: $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/inputs/$(unit).sdc $(PNR_DIR)/inputs/$(unit).v)
 
 # the checks of the netlists run even when a unit misses, so every result is printed
@@ -71,3 +71,39 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(PNR_DIR)/inputs/%.v $(PNR_DIR)/inputs/%
 	mkdir -p $(PNR_DIR)/$*/tmp; TMPDIR=$(PNR_DIR)/$*/tmp $(MAKE) -C $(FLOW_HOME) $(call PNR_FLOW_VARS,$*) > $(PNR_DIR)/$*/flow.log 2>&1; \
 	echo "status $$? seconds $$(( $$(date +%s) - start ))" > $(PNR_DIR)/$*/flow.status
 	@cat $(PNR_DIR)/$*/flow.status
+
+# whole top, with the units kept as modules of the netlist
+
+PNR_TOP_PARAMS ?= $(PARAMS_pnr)
+PNR_TOP_INPUTS := $(PNR_DIR)/inputs/frs_top
+
+# The reset net is ideal in synthesis only, because layout builds its tree.
+$(PNR_DIR)/inputs/frs_top.sdc: $(PNR_TOP_SDC)
+	@mkdir -p $(dir $@)
+	grep -v '^[[:space:]]*set_ideal_network' $(PNR_TOP_SDC) > $@.tmp
+	grep -q create_clock $@.tmp
+	mv $@.tmp $@
+
+$(PNR_DIR)/inputs/frs_top.v: $(PNR_TOP_SDC) $(wildcard rtl/*.v rtl/*.vh)
+	rm -rf $(PNR_TOP_INPUTS)
+	mkdir -p $(PNR_TOP_INPUTS)
+	$(call SYNTH_RUN,frs_top,$(PNR_TOP_INPUTS),$(SYNTH_SOURCES) sdc=$(PNR_TOP_SDC) reset=rst_n \
+	  threads=$(SYNTH_THREADS) $(foreach p,$(PNR_TOP_PARAMS),$(call SYNTH_PARAM,$(p))) \
+	  $(SYNTH_KEEP_UNITS)) > $(PNR_TOP_INPUTS)/synth.log 2>&1 \
+	  || { tail -n 20 $(PNR_TOP_INPUTS)/synth.log; exit 1; }
+	cp $(PNR_TOP_INPUTS)/frs_top.v $@
+
+pnr-top: $(PNR_DIR)/inputs/frs_top.v $(PNR_DIR)/inputs/frs_top.sdc
+	@echo "layout frs_top: $(PNR_TOP_PARAMS)"
+	@rm -rf $(PNR_DIR)/frs_top
+	@mkdir -p $(PNR_DIR)/frs_top
+	@test -x "$(PNR_OPENROAD_EXE)" || { echo "the router is not installed"; exit 1; }
+	@start=$$(date +%s); \
+	mkdir -p $(PNR_DIR)/frs_top/tmp; TMPDIR=$(PNR_DIR)/frs_top/tmp $(MAKE) -C $(FLOW_HOME) \
+	  $(call PNR_FLOW_VARS,frs_top) $(PNR_TOP_FLOW_VARS) > $(PNR_DIR)/frs_top/flow.log 2>&1; \
+	echo "status $$? seconds $$(( $$(date +%s) - start ))" > $(PNR_DIR)/frs_top/flow.status
+	@cat $(PNR_DIR)/frs_top/flow.status
+	$(MAKE) pnr-top-report
+
+pnr-top-report:
+	$(PYTHON) syn/pnr/report.py $(PNR_DIR) --top frs_top

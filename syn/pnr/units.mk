@@ -5,3 +5,7 @@
 PNR_SETTINGS_frs_slots := MACRO_PLACE_HALO="6 6" CORE_UTILIZATION=40
 PNR_SETTINGS_frs_intt := MACRO_PLACE_HALO="6 6"
 PNR_SETTINGS_frs_garner := MACRO_PLACE_HALO="6 6"
+
+# The top keeps its units as modules in the routed netlist, so that each can
+# be proved against its RTL apart from the wiring between them.
+PNR_SETTINGS_frs_top := MACRO_PLACE_HALO="6 6" OPENROAD_HIERARCHICAL=1
