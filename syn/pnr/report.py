@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
-"""Print the layout figures of each unit and fail on any miss."""
+"""Print the layout figures of each unit, or of the whole top, and fail on any miss."""
 
+import argparse
 import json
 import re
 import sys
@@ -8,6 +9,10 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+
+# units of frs_top, each kept as a module of the routed top
+TOP_UNITS = ("frs_regs", "frs_queue", "frs_slots", "frs_derive", "frs_seq", "frs_dma_rd",
+             "frs_dma_wr", "frs_intt", "frs_garner", "frs_recon", "frs_packer")
 
 
 class ReportError(Exception):
@@ -76,22 +81,63 @@ def peak_memory(log_dir):
     return max(peaks) / 1024 / 1024
 
 
-def unit_figures(pnr_dir, unit):
+def last_slack(logs):
+    """Worst setup and hold slack of the latest stage that timed the design."""
+    found = None
+    for path in sorted(logs.glob("[0-9]_*.json")):
+        try:
+            metrics = json.loads(path.read_text())
+        except json.JSONDecodeError:
+            continue
+        slack = {}
+        for key, value in metrics.items():
+            match = re.fullmatch(r"\w+__timing__(setup|hold)__ws", key)
+            if match and isinstance(value, (int, float)):
+                slack[match.group(1)] = value
+        if len(slack) == 2:
+            found = (path.stem, slack["setup"], slack["hold"])
+    if found is None:
+        return ""
+    stage, setup, hold = found
+    return f", worst slack at {stage} {setup:.1f} setup {hold:.1f} hold"
+
+
+def kept_units(path, top):
+    """Fail unless the routed netlist holds every unit as a module instanced in the top."""
+    text = read_text(path)
+    modules = {}
+    for match in re.finditer(r"^module\s+(\S+?)\s*\((.*?)^endmodule", text, re.M | re.S):
+        modules[match.group(1)] = match.group(2)
+    if top not in modules:
+        raise ReportError(f"no module {top} in {path}")
+    missing = [unit for unit in TOP_UNITS if unit not in modules]
+    if missing:
+        raise ReportError(f"units not kept in {path}: {', '.join(missing)}")
+    loose = [unit for unit in TOP_UNITS
+             if len(re.findall(rf"^\s*{unit}\s+\S+\s*\(", modules[top], re.M)) != 1]
+    if loose:
+        raise ReportError(f"units not instanced once in {top} of {path}: {', '.join(loose)}")
+
+
+def unit_figures(pnr_dir, unit, top=False):
     work = pnr_dir / unit
     reports = work / "reports" / "asap7" / unit / "base"
     logs = work / "logs" / "asap7" / unit / "base"
+    results = work / "results" / "asap7" / unit / "base"
     stages = sorted(log.name.split(".")[0] for log in logs.glob("[0-9]_*.log"))
     reached = f", last stage {stages[-1]}" if stages else ""
     if not (work / "flow.status").is_file():
-        raise ReportError(f"flow did not finish{reached}")
+        raise ReportError(f"flow did not finish{reached}{last_slack(logs)}")
     status, seconds = parse_status(work / "flow.status")
     if status != 0:
         route = logs / "5_2_route.json"
         if route.is_file():
             drc = read_metric(route, "detailedroute__route__drc_errors")
             reached += f", {drc} router DRC violations"
-        raise ReportError(f"flow ended with status {status} after {seconds} s{reached}, "
-                          f"see {work / 'flow.log'}")
+        raise ReportError(f"flow ended with status {status} after {seconds} s{reached}"
+                          f"{last_slack(logs)}, see {work / 'flow.log'}")
+    if top:
+        kept_units(results / "6_final.v", unit)
     slack, nets = parse_unit_report(reports / "6_unit.rpt")
     drc = count_drc(reports / "5_route_drc.rpt")
     drc_metric = read_metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
@@ -124,9 +170,13 @@ def misses(figures):
 
 
 def main():
-    if len(sys.argv) < 3:
-        sys.exit("usage: report.py PNR_DIR UNIT...")
-    pnr_dir = Path(sys.argv[1])
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("pnr_dir", type=Path)
+    parser.add_argument("units", nargs="+")
+    parser.add_argument("--top", action="store_true",
+                        help="the runs are of the whole top, whose routed netlist "
+                        "must keep every unit as a module")
+    args = parser.parse_args()
     header = ["unit", "cells", "area", "util"]
     for corner in CORNERS:
         for check in CHECKS:
@@ -134,9 +184,9 @@ def main():
     header += ["nets", "unrouted", "drc", "min", "GiB", "result"]
     print(" | ".join(header))
     failed = 0
-    for unit in sys.argv[2:]:
+    for unit in args.units:
         try:
-            figures = unit_figures(pnr_dir, unit)
+            figures = unit_figures(args.pnr_dir, unit, args.top)
         except ReportError as error:
             print(f"{unit} | FAIL: {error}")
             failed += 1
@@ -154,7 +204,7 @@ def main():
         print(" | ".join(row))
         failed += bool(unit_misses)
     if failed:
-        sys.exit(f"{failed} of {len(sys.argv) - 2} units fail")
+        sys.exit(f"{failed} of {len(args.units)} runs fail")
 
 
 if __name__ == "__main__":
