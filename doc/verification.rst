@@ -205,8 +205,10 @@ Unit testbenches
      - Montgomery multiplier
      - 128-bit C arithmetic
    * - dv/unit/intt
-     - transform engine, polynomial buffer and twiddle unit
-     - C negacyclic inverse NTT
+     - transform engine, polynomial buffer and twiddle unit, and one
+       butterfly lane alone (``tb_intt_bf``)
+     - C negacyclic inverse NTT, and for the lane the C Montgomery product
+       of dv/unit/mont
    * - dv/unit/recon
      - Garner, reconstruction and packer chain, behavioural and macro builds
      - direct CRT sum in BIGNUM
@@ -222,6 +224,14 @@ Unit testbenches
    * - dv/unit/dma
      - read and write engines
      - AXI4 memory model and command models
+
+The limb unit of the derivation engine is also tested alone, with the write
+queue of ``frs_derive`` in its testbench. The consumer of the queue stands in
+for the constant RAM port. In ``derive_queue_pressure`` it stalls at random
+for up to 24 cycles. In ``derive_record_stall`` it stops for 150 cycles at
+the first word of a limb record, so the queue fills and the next record waits
+for room, and the test fails if no record word ever waited. Both tests
+check every word the limb unit writes against the C reference.
 
 Formal proofs
 -------------
