@@ -7,6 +7,10 @@ import re
 import sys
 from pathlib import Path
 
+# violations left out of the router's count, among them those at the
+# blockages of macro_pins.tcl
+UNCOUNTED = r"\[INFO DRT-9951\] Not counted as violations: .*?, (\d+) as told by DRT-9828 and 9916\."
+
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 
@@ -45,6 +49,7 @@ def parse_status(path):
 def parse_unit_report(path):
     slack = {}
     nets = None
+    drawn = None
     for line in read_text(path).splitlines():
         match = re.fullmatch(
             r"slack (\w+) (setup|hold) worst (-?[\d.]+) tns (-?[\d.]+)", line)
@@ -56,6 +61,10 @@ def parse_unit_report(path):
         if match:
             nets = (int(match.group(1)), int(match.group(2)))
             continue
+        match = re.fullmatch(r"drawn drc (\d+)", line)
+        if match:
+            drawn = int(match.group(1))
+            continue
         raise ReportError(f"cannot parse line of {path}: {line!r}")
     for corner in CORNERS:
         for check in CHECKS:
@@ -63,7 +72,9 @@ def parse_unit_report(path):
                 raise ReportError(f"no {corner} {check} slack in {path}")
     if nets is None:
         raise ReportError(f"no net count in {path}")
-    return slack, nets
+    if drawn is None:
+        raise ReportError(f"no rule check of the drawn layout in {path}")
+    return slack, nets, drawn
 
 
 def count_drc(path):
@@ -79,6 +90,13 @@ def peak_memory(log_dir):
     if not peaks:
         raise ReportError(f"no peak memory in the logs of {log_dir}")
     return max(peaks) / 1024 / 1024
+
+
+def count_uncounted(path):
+    matches = re.findall(UNCOUNTED, read_text(path))
+    if not matches:
+        raise ReportError(f"no count of uncounted violations in {path}")
+    return int(matches[-1])
 
 
 def last_slack(logs):
@@ -138,7 +156,7 @@ def unit_figures(pnr_dir, unit, top=False):
                           f"{last_slack(logs)}, see {work / 'flow.log'}")
     if top:
         kept_units(results / "6_final.v", unit)
-    slack, nets = parse_unit_report(reports / "6_unit.rpt")
+    slack, nets, drawn = parse_unit_report(reports / "6_unit.rpt")
     drc = count_drc(reports / "5_route_drc.rpt")
     drc_metric = read_metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
     if drc != drc_metric:
@@ -148,6 +166,8 @@ def unit_figures(pnr_dir, unit, top=False):
         "slack": slack,
         "nets": nets,
         "drc": drc,
+        "uncounted": count_uncounted(logs / "5_2_route.log"),
+        "drawn": drawn,
         "cells": read_metric(final, "finish__design__instance__count__stdcell")
         + read_metric(final, "finish__design__instance__count__macros"),
         "area": read_metric(final, "finish__design__instance__area"),
@@ -166,6 +186,8 @@ def misses(figures):
         found.append("unrouted")
     if figures["drc"]:
         found.append("drc")
+    if figures["drawn"]:
+        found.append("drawn drc")
     return found
 
 
@@ -181,7 +203,7 @@ def main():
     for corner in CORNERS:
         for check in CHECKS:
             header += [f"{corner} {check} worst", f"{corner} {check} tns"]
-    header += ["nets", "unrouted", "drc", "min", "GiB", "result"]
+    header += ["nets", "unrouted", "drc", "uncounted", "drawn drc", "min", "GiB", "result"]
     print(" | ".join(header))
     failed = 0
     for unit in args.units:
@@ -199,6 +221,7 @@ def main():
                 row += [f"{worst:.1f}", f"{total:.1f}"]
         unit_misses = misses(figures)
         row += [str(figures["nets"][0]), str(figures["nets"][1]), str(figures["drc"]),
+                str(figures["uncounted"]), str(figures["drawn"]),
                 f"{figures['seconds'] / 60:.1f}", f"{figures['memory']:.1f}",
                 "FAIL: " + ", ".join(unit_misses) if unit_misses else "pass"]
         print(" | ".join(row))

@@ -29,4 +29,14 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts $unit_report "nets $signal_nets unrouted $unrouted_nets"
 
+# rule check of the drawn layout
+# The flow has deleted the blockages of macro_pins.tcl by now, so this check
+# also covers the supply stripes that the router did not count against them.
+set drawn_file [file join $::env(REPORTS_DIR) 6_drawn_drc.rpt]
+drt::check_drc -output_file $drawn_file
+set drawn_channel [open $drawn_file r]
+set drawn_violations [regexp -all -line {^violation type} [read $drawn_channel]]
+close $drawn_channel
+puts $unit_report "drawn drc $drawn_violations"
+
 close $unit_report
