@@ -93,10 +93,12 @@ def peak_memory(log_dir):
 
 
 def count_uncounted(path):
-    matches = re.findall(UNCOUNTED, read_text(path))
-    if not matches:
-        raise ReportError(f"no count of uncounted violations in {path}")
-    return int(matches[-1])
+    """The router prints the count only when it is not 0."""
+    text = read_text(path)
+    if "[INFO DRT-0198] Complete detail routing." not in text:
+        raise ReportError(f"no end of the detailed route in {path}")
+    matches = re.findall(UNCOUNTED, text)
+    return int(matches[-1]) if matches else 0
 
 
 def last_slack(logs):
