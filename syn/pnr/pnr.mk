@@ -33,15 +33,21 @@ PNR_FLOW_VARS = \
   OPENROAD_EXE=$(PNR_OPENROAD_EXE) \
   $(PNR_SETTINGS_$(1))
 
-.PHONY: pnr pnr-report pnr-top pnr-top-report $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: pnr pnr-units pnr-report pnr-top pnr-top-layout pnr-top-report $(addprefix pnr-,$(PNR_UNITS))
 .SECONDARY: $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/inputs/$(unit).sdc $(PNR_DIR)/inputs/$(unit).v)
 
-# the checks of the netlists run even when a unit misses, so every result is printed
-pnr: $(addprefix pnr-,$(PNR_UNITS))
+# The whole top is the layout of the block. The units are still laid out on
+# their own, because the equivalence checks of routed netlists read their runs.
+# The reports and checks run even when a layout misses, so every result is printed.
+pnr: pnr-top-layout $(addprefix pnr-,$(PNR_UNITS))
 	@status=0; \
+	$(MAKE) pnr-top-report || status=1; \
 	$(MAKE) pnr-report || status=1; \
 	$(MAKE) signoff || status=1; \
 	exit $$status
+
+pnr-units: $(addprefix pnr-,$(PNR_UNITS))
+	$(MAKE) pnr-report
 
 pnr-report:
 	$(PYTHON) syn/pnr/report.py $(PNR_DIR) $(PNR_UNITS)
@@ -93,7 +99,10 @@ $(PNR_DIR)/inputs/frs_top.v: $(PNR_TOP_SDC) $(wildcard rtl/*.v rtl/*.vh)
 	  || { tail -n 20 $(PNR_TOP_INPUTS)/synth.log; exit 1; }
 	cp $(PNR_TOP_INPUTS)/frs_top.v $@
 
-pnr-top: $(PNR_DIR)/inputs/frs_top.v $(PNR_DIR)/inputs/frs_top.sdc
+pnr-top: pnr-top-layout
+	$(MAKE) pnr-top-report
+
+pnr-top-layout: $(PNR_DIR)/inputs/frs_top.v $(PNR_DIR)/inputs/frs_top.sdc
 	@echo "layout frs_top: $(PNR_TOP_PARAMS)"
 	@rm -rf $(PNR_DIR)/frs_top
 	@mkdir -p $(PNR_DIR)/frs_top
@@ -103,7 +112,6 @@ pnr-top: $(PNR_DIR)/inputs/frs_top.v $(PNR_DIR)/inputs/frs_top.sdc
 	  $(call PNR_FLOW_VARS,frs_top) $(PNR_TOP_FLOW_VARS) > $(PNR_DIR)/frs_top/flow.log 2>&1; \
 	echo "status $$? seconds $$(( $$(date +%s) - start ))" > $(PNR_DIR)/frs_top/flow.status
 	@cat $(PNR_DIR)/frs_top/flow.status
-	$(MAKE) pnr-top-report
 
 pnr-top-report:
 	$(PYTHON) syn/pnr/report.py $(PNR_DIR) --top frs_top
