@@ -9,3 +9,7 @@ PNR_SETTINGS_frs_garner := MACRO_PLACE_HALO="6 6"
 # The transform engine keeps its butterfly lanes, multipliers, buffers and
 # address logic as modules, which are proved one by one.
 PNR_KEEP_frs_intt := frs_intt_bf frs_mont_mul frs_poly_buf frs_twiddle frs_intt_unload frs_intt_agen
+
+# The top keeps its units as modules in the routed netlist, so that each can
+# be proved against its RTL apart from the wiring between them.
+PNR_SETTINGS_frs_top := MACRO_PLACE_HALO="6 6" OPENROAD_HIERARCHICAL=1
