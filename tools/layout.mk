@@ -23,7 +23,7 @@ PNR_SYNTH_LIBS := \
 PNR_SYNTH_CMD = $(SYNTH_BIN) --top $(1) \
   $(foreach lib,$(PNR_SYNTH_LIBS),--lib $(FLOW_HOME)/platforms/asap7/$(lib)) \
   --threads 4 --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
-  --sdc $(3) --same-polarity -D FRS_MACROS -I rtl -f $(RTL_F) rtl/frs_ram_macro.v \
+  --sdc $(3) --same-polarity --apart-behind-keeps -D FRS_MACROS -I rtl -f $(RTL_F) rtl/frs_ram_macro.v \
   $(foreach p,$(2),-G $(p)) \
   $(if $(PNR_KEEP_$(1)),$(addprefix --keep ,$(PNR_KEEP_$(1))) --keep-ports) -o $(4)
 

@@ -114,7 +114,7 @@ $(SIGNOFF_DIR)/synth/frs_top.v:
 	echo 'create_clock -name clk -period 2600 [get_ports clk]' > $(SIGNOFF_DIR)/synth/clock.sdc
 	gatesyn --top frs_top $(addprefix --lib ,$(SIGNOFF_LIBS)) --threads $(SIGNOFF_THREADS) \
 	  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --sdc $(SIGNOFF_DIR)/synth/clock.sdc \
-	  --same-polarity -D FRS_MACROS -I rtl -f $(RTL_F) rtl/frs_ram_macro.v \
+	  --same-polarity --apart-behind-keeps -D FRS_MACROS -I rtl -f $(RTL_F) rtl/frs_ram_macro.v \
 	  $(addprefix -G ,$(PARAMS_pnr)) $(addprefix --keep ,$(SIGNOFF_UNITS)) --keep-ports \
 	  -o $@.tmp > $(SIGNOFF_DIR)/synth/synth.log 2>&1 \
 	  || { tail -20 $(SIGNOFF_DIR)/synth/synth.log; exit 1; }
@@ -125,7 +125,7 @@ $(SIGNOFF_DIR)/stages/%/ladder.txt:
 	echo 'create_clock -name clk -period 2600 [get_ports clk]' > $(SIGNOFF_DIR)/stages/clock.sdc
 	gatesyn --top $* $(addprefix --lib ,$(SIGNOFF_LIBS)) --threads $(SIGNOFF_THREADS) \
 	  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --sdc $(SIGNOFF_DIR)/stages/clock.sdc \
-	  --same-polarity -D FRS_MACROS -I rtl -f $(RTL_F) rtl/frs_ram_macro.v \
+	  --same-polarity --apart-behind-keeps -D FRS_MACROS -I rtl -f $(RTL_F) rtl/frs_ram_macro.v \
 	  $(addprefix -G ,$(call unit_params,$*)) --stages $(dir $@) -o $(SIGNOFF_DIR)/stages/$*.v \
 	  > $(SIGNOFF_DIR)/stages/$*.log 2>&1 || { tail -20 $(SIGNOFF_DIR)/stages/$*.log; exit 1; }
 	@test -f $@
