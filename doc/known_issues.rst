@@ -13,30 +13,37 @@ Unmet targets and failing checks
 
    * - Item
      - State
-   * - The layout build misses 2.60 ns by 30 ps in synthesis (``make
-       synth-pnr``), on the add of U + V - q in the butterfly of
-       ``frs_intt``.
-     - The figure is the layout estimate of synthesis with the 80 ps setup
-       uncertainty of the constraints, so the path has 50 ps to spare against
-       the clock itself. The default build meets with 28 ps, and the routed
-       ``frs_intt`` of the layout build meets with 38 ps at WC under the
-       same uncertainty. Before the RAM wrapper change the same build met
-       with 6 ps, so the figure moves by tens of ps with changes elsewhere
-       in the text. ``make synth`` fails while it is missed.
-   * - The wiring of ``frs_top`` between the units is not laid out.
-     - The layout build has about 1.06 million cells, so every unit is laid
-       out on its own with port budgets of 40% of the period and a minimum
-       delay of 0 (``syn/pnr/unit_ports.sdc``). A path from a register of
-       one unit to a register of another is not timed after layout.
-   * - The equivalence of ``frs_intt`` with its RTL is undecided
-       (``make equiv-pnr``, ``make equiv-synth``).
-     - The routed netlist ran out of its 2,700 s budget. The synthesized
-       netlist of the final RTL was not run; on an earlier netlist it ran
-       out of 2,739 s and 3,601 s. From every power-up state the checker
-       finds no relation between the registers, so the unit is proved only
-       after one cycle of ``rst_n`` low. ``make signoff`` and ``make pnr``
-       fail while it is undecided. Every other unit is proved, routed and
-       synthesized.
+   * - The default build misses 2.60 ns by under 1 ps in synthesis (``make
+       synth-full``, reported as a slack of -0 ps). The latest path runs in
+       the Montgomery multiplier of a Garner lane, from the register of q to
+       a partial product of m q.
+     - Two RTL changes were made for the clock. The two-cycle butterfly adds
+       closed the -30 ps miss of the layout build, which now meets with 0 ps
+       to spare, but the default build then missed by 6 ps on the Garner
+       multiplier operands, which synthesis had joined into one register for
+       all 16 lanes. Forming K_i - v_j with the Garner operands and keeping
+       the shared lane operands apart took that to under 1 ps. Both builds
+       end at the margin, because synthesis spends the spare time of every
+       path on area. ``make synth`` fails while the default build misses.
+   * - The equivalence of ``frs_garner`` is undecided in both its netlists
+       (``make equiv-synth``, ``make equiv-pnr``).
+     - Both jobs ran out of their 3,600 s budget on the shared Garner buffers
+       (the RTL before K_i - v_j was moved into the operand stage), with the
+       open points at the pins of the register file macros. ``make signoff``
+       and ``make pnr`` fail while it is undecided. Every other unit, the
+       parts of ``frs_intt`` and the ``frs_top`` wiring are proved.
+   * - ``frs_intt`` laid out on its own, with its parts kept as modules,
+       misses setup at WC by 5.6 ps (total -9.7 ps), from the input
+       ``ld_addr`` to a write data register of the polynomial buffer.
+     - The path starts at an input with the unit port budget of 40% of the
+       period. In the whole top, where the same path has its real source,
+       every path meets. ``make pnr-report`` fails on this unit.
+   * - The routed netlist of the whole top is not checked for equivalence,
+       and the routed ``frs_garner`` of the unit-by-unit layout is of the RTL
+       before K_i - v_j was moved into the operand stage.
+     - The routed units are proved from their own layouts. ``frs_intt`` is
+       flat inside the whole top, so its parts cannot be proved from that
+       netlist. The final Garner RTL is laid out only inside the whole top.
 
 Verification gaps
 -----------------
@@ -92,13 +99,14 @@ Design weaknesses
    * - Weakness
      - Effect
    * - Synthesis spends the spare time of each path on area, so the layout
-       estimate of ``make synth`` ends a few ps above the 80 ps setup margin
-       of the constraints. The timing report before repair misses by up to
-       0.37 ns (default build) and 3.3 ns (layout build) on wide nets whose
-       buffers are left to layout and on the first stage of ``frs_mul36``.
+       estimate of ``make synth`` ends within a few ps of the 80 ps setup
+       margin of the constraints, and a change anywhere in the text moves
+       the latest path. The timing report before repair misses by up to
+       0.45 ns on wide nets whose buffers are left to layout and on the
+       first stage of ``frs_mul36``.
      - The default build is not laid out, so its timing after layout is not
-       measured. At the layout build every unit that was laid out meets
-       2.60 ns at both corners.
+       measured. The whole top of the layout build meets 2.60 ns at both
+       corners after layout.
    * - The result of a Garner step is written one cycle before the next step
        of its group reads it.
      - No spare cycle. A longer Garner pipeline would break the schedule,
@@ -114,6 +122,15 @@ Design weaknesses
    * - Reconstruction at N = 2^10 and L = 24 takes 23.1 cycles per
        coefficient against the limit of 24.
      - A margin of 4%, with 200-cycle read latency.
-   * - The Garner tile buffer of the layout build is held in flip-flops
-       (96 by 36 bits per bank, under the macro threshold of 4,096 bits).
-     - About half of the layout build's cells are in ``frs_garner``.
+   * - The twiddle seed tables are the largest arrays left in flip-flops
+       (32 tables of 64 by 36 bits at the layout build, 73,728 bits).
+     - Each lane reads its own address in the same cycle, so the copies
+       cannot share a word. The job and completion queues and the unload
+       buffer (16 by 166, 16 by 77 and 8 by 144 bits) are read without a
+       clock edge and stay in flip-flops too.
+   * - The specification does not state whether a flush masks lane writes
+       still in the transform or Garner pipelines, when the digit half is
+       released to Garner, or the cycles of a Horner step as a function of
+       the accumulator length.
+     - Found by the review of the shared Garner buffers and not worked
+       through. The tests of abort, reset and the reconstruction rate pass.
