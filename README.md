@@ -55,15 +55,17 @@ and verified with a SystemVerilog testbench and a C reference model.
 
 This is release 1.0 of the block, and the VERSION register reads 0x00010000.
 Every feature of the interface specification is built and tested, and no
-data corruption or hang is known. Two sign-off checks are not met: the
-synthesis of the layout build misses its setup margin by 30 ps, and the
-equivalence of `frs_intt` with its RTL is undecided, so `make synth` and
-`make pnr` fail. doc/known_issues.rst lists both with their figures.
+data corruption or hang is known. Three sign-off checks are not met: the
+synthesis of the default build misses its setup margin by under 1 ps, the
+equivalence of `frs_garner` with its RTL is undecided, and `frs_intt` laid
+out on its own misses WC setup by 5.6 ps at an input. `make synth`, `make
+signoff` and `make pnr` therefore fail. doc/known_issues.rst lists them with
+their figures.
 
 ## Building and testing
 
 The test command is `make ci`. `.ci/run` installs the packages it needs and
-runs it. The targets it runs are the first seven of this table.
+runs it. The targets it runs are the first eight of this table.
 
 | Target | What it does |
 |---|---|
@@ -77,16 +79,17 @@ runs it. The targets it runs are the first seven of this table.
 | `make coverage` | line, branch and cover-point coverage of the coverage set under Verilator |
 | `make test-extra` | the unit testbenches under the second simulator |
 | `make synth` | synthesis of the default and the layout build for ASAP7 at the slow corner (`synth-full`, `synth-pnr`) |
-| `make pnr` | layout of every unit of the layout build, then `make signoff` |
+| `make pnr` | layout of the whole top and of every unit of the layout build, then `make signoff` |
 | `make signoff` | equivalence of the synthesized and routed netlists, the gate-level test and the reset test from X |
 
 `make synth`, `make pnr` and `make signoff` run outside CI. The shipped
 builds are the default (LOG_N_MAX 16, L_MAX 24, NUM_BF 8), the layout build
 (LOG_N_MAX 12, L_MAX 6), LOG_N_MAX 10 with L_MAX 2 and NUM_BF 2, and NUM_BF 4.
 The full size is synthesized and timed by `make synth`. The layout runs at
-the layout build only, and unit by unit, because that build has about 1.06
-million cells. The wiring of `frs_top` between the units is not laid out.
-The tools used for each step are listed in tools/README.rst.
+the layout build only. `make pnr` lays out the whole top, with the units
+kept as modules, and every unit on its own, because the equivalence checks of
+the routed netlists read the unit layouts (syn/pnr/README.rst). The tools
+used for each step are listed in tools/README.rst.
 
 ## Measured results
 
@@ -114,11 +117,40 @@ estimate, which counts the buffers, wires and clock tree that layout adds.
 
 | Build | Worst setup slack | Cells | Area | Make target |
 |---|---|---|---|---|
-| default (LOG_N_MAX 16, L_MAX 24, NUM_BF 8) | +28 ps | 782,911 | 482,808 um^2 | `make synth-full` |
-| layout (LOG_N_MAX 12, L_MAX 6, NUM_BF 8) | -30 ps (missed inside the 80 ps margin, in the `frs_intt` butterfly add) | 1,060,351 | 191,561 um^2 | `make synth-pnr` |
+| default (LOG_N_MAX 16, L_MAX 24, NUM_BF 8) | -0 ps (missed by under 1 ps, in a Garner lane multiplier) | 754,827 | 461,569 um^2 | `make synth-full` |
+| layout (LOG_N_MAX 12, L_MAX 6, NUM_BF 8) | +8 ps | 666,625 | 135,712 um^2 | `make synth-pnr` |
 
-Layout of the layout build, unit by unit, at 2.60 ns with the same 80 ps
-setup uncertainty, at the slow (WC) and fast (BC) corners. Slack is in ps.
+Cells and area by unit, from the same runs (area in um^2):
+
+| Unit | Default cells | Default area | Layout cells | Layout area |
+|---|---|---|---|---|
+| frs_regs | 1,072 | 146.4 | 1,073 | 146.8 |
+| frs_queue | 14,118 | 2,068.3 | 14,118 | 2,068.1 |
+| frs_slots | 29,476 | 13,107.3 | 8,814 | 3,468.6 |
+| frs_derive | 51,858 | 8,088.8 | 47,963 | 7,524.4 |
+| frs_seq | 21,507 | 3,189.8 | 11,160 | 1,623.3 |
+| frs_dma_rd | 6,220 | 921.3 | 6,226 | 918.5 |
+| frs_dma_wr | 2,464 | 1,264.7 | 2,464 | 1,264.6 |
+| frs_intt | 243,625 | 336,512.8 | 306,704 | 64,074.7 |
+| frs_garner | 173,307 | 63,154.0 | 170,857 | 39,610.5 |
+| frs_recon | 203,273 | 32,082.2 | 93,989 | 14,559.0 |
+| frs_packer | 7,896 | 1,032.6 | 3,246 | 453.0 |
+| frs_top glue | 11 | 1.0 | 11 | 1.0 |
+
+The layout build is laid out whole by `make pnr-top`, at 2.60 ns with the
+same 80 ps setup uncertainty and the port delays of the top-level
+constraints, at the slow (WC) and fast (BC) corners. Slack is in ps.
+
+| Block | Cells | Area (um^2) | WC setup | WC hold | BC setup | BC hold | Unrouted nets | Router DRC |
+|---|---|---|---|---|---|---|---|---|
+| frs_top, whole | 803,372 | 144,671 | 110.8 | 37.4 | 732.7 | 11.8 | 0 | 0 |
+
+Every net is routed, the router reports no violation, total negative slack
+is 0 at both corners, and a rule check of the drawn layout finds none
+(`make pnr-top-report`).
+
+The units laid out on their own, with port budgets in place of their
+neighbours (`make pnr-units`, figures printed by `make pnr-report`):
 
 | Unit | Cells | Area (um^2) | WC setup | WC hold | BC setup | BC hold | Unrouted nets | Router DRC |
 |---|---|---|---|---|---|---|---|---|
@@ -131,24 +163,29 @@ setup uncertainty, at the slow (WC) and fast (BC) corners. Slack is in ps.
 | frs_queue | 17,689 | 2,333 | 692.0 | 73.1 | 1,085.4 | 20.2 | 0 | 0 |
 | frs_derive | 53,605 | 7,795 | 254.7 | 47.6 | 1,034.7 | 19.1 | 0 | 0 |
 | frs_recon | 113,712 | 16,170 | 302.1 | 40.8 | 974.1 | 19.0 | 0 | 0 |
-| frs_intt | 337,917 | 64,110 | 38.0 | 27.4 | 269.1 | 11.2 | 0 | 0 |
-| frs_garner | 689,811 | 105,822 | 132.2 | 42.3 | 842.9 | 18.8 | 0 | 0 |
+| frs_intt | 402,605 | 71,296 | -5.6 | 21.9 | 269.9 | 8.2 | 0 | 0 |
+| frs_garner | 207,727 | 42,080 | 86.8 | 12.6 | 872.1 | 6.8 | 0 | 0 |
 
-Every unit passes (`make pnr`, figures printed by `make pnr-report`). Total
-negative slack is 0 at both corners in every unit.
+`frs_intt` is laid out with its parts kept as modules and misses WC setup
+from the input `ld_addr`. The `frs_garner` row is of the RTL before K_i - v_j
+was moved into its operand stage. doc/known_issues.rst lists both.
 
-Equivalence of the layout build's netlists with the RTL (`make signoff`):
+Equivalence of the layout build's netlists with the RTL (`make equiv-synth`,
+`make equiv-pnr`), each job within the budget that tools/README.rst gives:
 
-| Unit | Synthesized netlist (`make equiv-synth`) | Routed netlist (`make equiv-pnr`) |
+| Unit | Synthesized netlist | Routed unit netlist |
 |---|---|---|
-| frs_regs, frs_queue, frs_seq, frs_slots, frs_dma_rd, frs_dma_wr, frs_packer | proved | proved |
-| frs_derive | proved | proved |
-| frs_recon | proved | proved |
-| frs_garner | proved | proved |
-| frs_intt | not run on the final netlist (undecided twice on an earlier one, in 2,739 s and 3,601 s) | undecided in its 2,700 s budget |
-| frs_top wiring, units as black boxes | proved | not laid out |
+| frs_regs, frs_queue, frs_seq, frs_slots, frs_dma_rd, frs_dma_wr, frs_packer, frs_derive, frs_recon | proved | proved |
+| frs_intt, as its six parts and its wiring with the parts as black boxes | proved | proved |
+| frs_garner | undecided (3,593 s of 3,600 s) | undecided (3,589 s of 3,600 s) |
+| frs_top wiring, units as black boxes | proved | not run on the whole-top layout |
 
-The gate-level test (`make gls`, ntt_n10_l3_signed at the layout build, every
-word checked) and the reset test from X (`make reset-x`) pass on the
-synthesized netlist. Because the equivalence of `frs_intt` is undecided,
-`make signoff`, and with it `make pnr`, fails.
+These jobs ran on the netlists of the RTL before K_i - v_j was moved into
+the Garner operand stage, which changed `frs_garner` alone. On the
+synthesized netlist of the final RTL, the six parts and the wiring of
+`frs_intt` and the `frs_top` wiring were proved again. The gate-level test
+(`make gls`, ntt_n10_l3_signed at the layout build, every word checked) and
+the reset test from X (`make reset-x`, with resets of 1 and 8 cycles) pass on
+the synthesized netlist of the layout build before that change, and were not
+run again. Because the equivalence of
+`frs_garner` is undecided, `make signoff`, and with it `make pnr`, fails.
