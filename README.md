@@ -186,6 +186,5 @@ synthesized netlist of the final RTL, the six parts and the wiring of
 `frs_intt` and the `frs_top` wiring were proved again. The gate-level test
 (`make gls`, ntt_n10_l3_signed at the layout build, every word checked) and
 the reset test from X (`make reset-x`, with resets of 1 and 8 cycles) pass on
-the synthesized netlist of the layout build before that change, and were not
-run again. Because the equivalence of
+the synthesized netlist of the final RTL. Because the equivalence of
 `frs_garner` is undecided, `make signoff`, and with it `make pnr`, fails.
