@@ -58,11 +58,13 @@ Verification gaps
      - No commit can make that check fail (microarchitecture, Derivation
        engine), so its two lines are excluded from ``make coverage``. A fault
        in the path that reports it would not be seen by any test.
-   * - ``make ci`` took 54 minutes on an 8-core machine that was running
-       other simulations, synthesis and layout at the same time, against an
-       aim of half an hour. ``make coverage`` took 28 minutes of that.
-     - Most of the time is the build of the default top-level model under
-       Verilator. No run on an idle machine was timed.
+   * - ``.ci/run`` on a clean clone with an empty HOME took 40.5 minutes
+       (2,431 s) on an 8-core machine that ran an equivalence job on four
+       threads and gate-level runs at the same time, against an aim of half
+       an hour.
+     - No run on an idle machine was timed. Most of the time is the build of
+       the default top-level model under Verilator, for ``make test`` and
+       again for ``make coverage``.
    * - The wrap of a slot generation at 2^16 and the saturation of the
        completion cycle count are not tested at the top level.
      - They take tens of millions of cycles there. The generation wrap is

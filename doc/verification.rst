@@ -686,3 +686,14 @@ outcomes and the waivers. Of the thirty, 26 are killed by their tests, two
 (m05, m09) are waived as equivalent with their reasons, and two (m08, m21)
 are proved equivalent by SymbiYosys under the assumptions written in
 ``dv/formal/mutants/README.rst``.
+
+Run time
+--------
+
+``.ci/run`` on a clean clone with an empty HOME, which runs ``make ci``,
+took 2,431 s (40.5 minutes) on a machine with 8 cores while an equivalence
+job used four of them. Its results were 6,442 model cross-checks, 158 unit
+and top-level tests and 4 long tests passed, 26 mutants killed and 2 proved,
+16 formal proofs, and 100% of lines (2,368) and branches (898) with 42 of 42
+cover points. No run on an idle machine was timed, so the aim of half an
+hour is not shown to be met.
