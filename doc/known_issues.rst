@@ -29,7 +29,9 @@ Unmet targets and failing checks
        (``make equiv-synth``, ``make equiv-pnr``).
      - Both jobs ran out of their 3,600 s budget on the shared Garner buffers
        (the RTL before K_i - v_j was moved into the operand stage), with the
-       open points at the pins of the register file macros. ``make signoff``
+       open points at the pins of the register file macros. On the final
+       synthesized netlist the job ran out of 2,700 s on four threads with
+       13,526 points open, the first the write enable of a tile macro. ``make signoff``
        and ``make pnr`` fail while it is undecided. Every other unit, the
        parts of ``frs_intt`` and the ``frs_top`` wiring are proved.
    * - ``frs_intt`` laid out on its own, with its parts kept as modules,

@@ -177,7 +177,7 @@ Equivalence of the layout build's netlists with the RTL (`make equiv-synth`,
 |---|---|---|
 | frs_regs, frs_queue, frs_seq, frs_slots, frs_dma_rd, frs_dma_wr, frs_packer, frs_derive, frs_recon | proved | proved |
 | frs_intt, as its six parts and its wiring with the parts as black boxes | proved | proved |
-| frs_garner | undecided (3,593 s of 3,600 s) | undecided (3,589 s of 3,600 s) |
+| frs_garner | undecided (3,593 s of 3,600 s; on the final netlist 2,691 s of 2,700 s) | undecided (3,589 s of 3,600 s) |
 | frs_top wiring, units as black boxes | proved | not run on the whole-top layout |
 
 These jobs ran on the netlists of the RTL before K_i - v_j was moved into
