@@ -135,7 +135,8 @@ been accepted, so the effect of every write is visible to the next
 transaction.
 
 Address bits 1:0 are ignored. Reads of offsets that hold no register return
-0. Writes to them and to read-only registers are ignored. Every response is
+0, and bits outside the fields of a register read as 0. Writes to unused
+offsets and to read-only registers are ignored. Every response is
 OKAY except the refused writes listed below, which get SLVERR and change
 nothing.
 
@@ -422,7 +423,7 @@ entry is written.
        and the response, 2 for SLVERR or 3 for DECERR; 0 otherwise
    * - cycles
      - clock cycles from the cycle the job started to the cycle its entry is
-       written, saturating at 2^32 - 1
+       written, both counted, saturating at 2^32 - 1
 
 .. list-table::
    :header-rows: 1
@@ -452,11 +453,16 @@ entry is written.
 Errors and abort
 ----------------
 
-An ABORT write whose tag equals the running job's tag aborts it. An ABORT
-whose tag matches no running job, or that arrives after the completion entry
-is written, has no effect. Queued jobs are never aborted.
+An ABORT write whose tag equals the running job's tag aborts it, from the
+cycle the job leaves the job queue on. An ABORT during validation completes
+the job with ABORTED, without memory access, even if the descriptor is bad.
+An ABORT whose tag matches no running job has no effect, and neither has one
+that arrives after the job has ended, which includes a job that waits with
+its entry for a free completion queue slot. Queued jobs are never aborted.
 
-An error or an abort stops the job. No new burst is issued, the R beats of
+An error or an abort stops the job. No read or write request is first
+presented on ``m_axi`` later than 16 cycles after the failing response beat,
+the failing input word or the accepted ABORT write, the R beats of
 issued read bursts are accepted and dropped, the write bursts whose address
 has been issued complete and their responses are collected, and the job then
 completes with the first error or abort that occurred. Writes made before the
