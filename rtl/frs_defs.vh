@@ -7,6 +7,8 @@
 `define FRS_PROD_W 72
 `define FRS_K_W 37
 `define FRS_GARNER_A_W 38
+// the Garner multipliers form m q over one more stage than the butterflies'
+`define FRS_GARNER_MQ_SPLIT 1
 `define FRS_CONST_W 40
 
 // fixed block sizes

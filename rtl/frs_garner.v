@@ -53,7 +53,15 @@ module frs_garner #(
   localparam [TILE_AW-1:0] HALF_OFFSET = HALF_WORDS[TILE_AW-1:0];
   localparam integer INV_BASE_INT = `FRS_CR_INV_BASE(L_MAX);
   localparam [CA_W-1:0] INV_BASE = INV_BASE_INT[CA_W-1:0];
-  localparam RES_DELAY = `FRS_MONT_LAT;
+  localparam RES_DELAY = `FRS_MONT_LAT + `FRS_GARNER_MQ_SPLIT;
+  // A result is written RES_DELAY + 3 cycles after the issue of its step and
+  // can be read from the next cycle on. A step that reads it is issued at
+  // least G_DIST cycles after it, which leaves G_SPARE cycles to spare.
+  localparam integer G_DEPTH = RES_DELAY + 4;
+  localparam integer G_SPARE = 2;
+  localparam integer G_DIST = G_DEPTH + G_SPARE;
+  localparam [4:0] DIST_SAT = 5'd31;
+  localparam [4:0] G_DIST_5 = G_DIST[4:0];
   localparam INFO_W = 1 + LVL_W + 4 + 1 + 1;
   localparam [LVL_W-1:0] LVL_ONE = 1;
   localparam [LVL_W-1:0] LVL_ZERO = 0;
@@ -88,6 +96,14 @@ module frs_garner #(
   reg nxt_copy_reg;
   reg [LVL_W-1:0] nxt_row_reg;
   reg [LVL_W-1:0] nxt_src_reg;
+
+  // issue order: rows a and a + 1 of a pair alternate, and the last step of
+  // the previous pair follows the first step of row a
+  reg [LVL_W-1:0] pair_a_reg;
+  reg tail_pend_reg;
+
+  // cycles since the last issue, saturating
+  reg [4:0] dist_cnt_reg;
 
   // inverse prefetch
   reg gc_rd_en_reg;
@@ -142,15 +158,86 @@ module frs_garner #(
   wire step_ready = nxt_copy_reg ? tile_ready :
       (inv_valid_reg && ((nxt_src_reg != LVL_ZERO) || rows_cur_wide[nxt_row_reg]));
   wire slot_last = (grp_reg == 4'hf);
-  wire step_start = (!issuing_reg || slot_last) && step_ready;
+
+  // a step that reads the result of the step issued last waits for the distance
+  wire nxt_dep = !nxt_copy_reg && !copy_reg &&
+      ((nxt_row_reg == row_reg) || (final_reg && (nxt_src_reg == row_reg)));
+  wire dist_ok = !nxt_dep || (dist_cnt_reg >= G_DIST_5);
+  wire step_start = (!issuing_reg || slot_last) && step_ready && dist_ok;
 
   wire nxt_final = !nxt_copy_reg && (nxt_src_reg == nxt_row_reg - LVL_ONE);
   wire nxt_tile_end = nxt_copy_reg ? (lvl_reg == LVL_ONE) : (nxt_final && (nxt_row_reg == last_row));
   wire nxt_tb_last = nxt_copy_reg ? (lvl_reg == LVL_ONE) :
       ((nxt_src_reg == LVL_ZERO) && (nxt_row_reg == last_row));
 
+  // first pair: rows 1 and 2 when L is odd, rows 0 and 1 (the copy and row 1)
+  // when L is even; a pair of row 0 has no steps before its last one
+  wire lvl_even = !lvl_reg[0];
+  wire lvl_two = (lvl_reg == 5'd2);
+  wire [LVL_W-1:0] first_a = lvl_even ? (lvl_two ? LVL_ZERO : 5'd2) : LVL_ONE;
+  wire [LVL_W-1:0] first_row = first_a + {4'd0, lvl_two};
+  wire [LVL_W-1:0] pair_b = pair_a_reg + LVL_ONE;
+  wire nxt_is_a = (nxt_row_reg == pair_a_reg);
+  wire nxt_is_tail = (nxt_row_reg == pair_a_reg - LVL_ONE);
+  wire nxt_body_end = (nxt_src_reg + LVL_ONE == pair_a_reg);
+
+  // the step after the next one, within the tile
+  reg  [LVL_W-1:0] nn_row;
+  reg  [LVL_W-1:0] nn_src;
+  reg  [LVL_W-1:0] nn_a;
+  reg              nn_tail_pend;
+
+  always @(*) begin
+    nn_row       = nxt_row_reg;
+    nn_src       = nxt_src_reg;
+    nn_a         = pair_a_reg;
+    nn_tail_pend = tail_pend_reg;
+    if (nxt_copy_reg) begin
+      nn_row       = first_row;
+      nn_src       = LVL_ZERO;
+      nn_a         = first_a;
+      nn_tail_pend = lvl_even && !lvl_two;
+    end else if (nxt_is_a) begin
+      if (tail_pend_reg && (nxt_src_reg == LVL_ZERO)) begin
+        nn_row       = pair_a_reg - LVL_ONE;
+        nn_src       = pair_a_reg - 5'd2;
+        nn_tail_pend = 1'b0;
+      end else begin
+        nn_row = pair_b;
+      end
+    end else if (nxt_is_tail) begin
+      nn_row = pair_b;
+      nn_src = LVL_ZERO;
+    end else if (!nxt_body_end) begin
+      nn_row = pair_a_reg;
+      nn_src = nxt_src_reg + LVL_ONE;
+    end else if (pair_b == last_row) begin
+      nn_src = pair_a_reg;
+    end else begin
+      nn_row       = pair_b + LVL_ONE;
+      nn_src       = LVL_ZERO;
+      nn_a         = pair_b + LVL_ONE;
+      nn_tail_pend = 1'b1;
+    end
+  end
+
+  // inverse of step (i, j) at INV_BASE + i (i - 1) / 2 + j
+  function [CA_W-1:0] inv_addr;
+    input [LVL_W-1:0] row;
+    input [LVL_W-1:0] src;
+    // the sum stays below the depth, so bits above CA_W are zero
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [2*LVL_W-1:0] tri_num;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      tri_num = ({{LVL_W{1'b0}}, row} * {{LVL_W{1'b0}}, row - LVL_ONE}) >> 1;
+      inv_addr = INV_BASE + tri_num[CA_W-1:0] + {{(CA_W - LVL_W) {1'b0}}, src};
+    end
+  endfunction
+
   wire prefetch = step_start && !nxt_copy_reg && !(nxt_tile_end && (tile_cnt_reg == tiles_reg));
-  wire [CA_W-1:0] prefetch_addr = nxt_tile_end ? INV_BASE : gc_rd_addr_reg + 1'b1;
+  wire [CA_W-1:0] first_addr = inv_addr(first_row, LVL_ZERO);
+  wire [CA_W-1:0] prefetch_addr = nxt_tile_end ? first_addr : inv_addr(nn_row, nn_src);
 
   // issue control
   always @(posedge clk) begin
@@ -170,6 +257,9 @@ module frs_garner #(
       nxt_copy_reg   <= 1'b1;
       nxt_row_reg    <= LVL_ZERO;
       nxt_src_reg    <= LVL_ZERO;
+      pair_a_reg     <= LVL_ZERO;
+      tail_pend_reg  <= 1'b0;
+      dist_cnt_reg   <= DIST_SAT;
       gc_rd_en_reg   <= 1'b0;
       gc_rd_addr_reg <= INV_BASE;
       inv_pend_reg   <= 2'b00;
@@ -182,8 +272,11 @@ module frs_garner #(
       nxt_copy_reg   <= 1'b1;
       nxt_row_reg    <= LVL_ZERO;
       nxt_src_reg    <= LVL_ZERO;
+      pair_a_reg     <= LVL_ZERO;
+      tail_pend_reg  <= 1'b0;
+      dist_cnt_reg   <= DIST_SAT;
       gc_rd_en_reg   <= (rc_lvl != LVL_ONE);
-      gc_rd_addr_reg <= INV_BASE;
+      gc_rd_addr_reg <= INV_BASE + {{(CA_W - 1) {1'b0}}, !rc_lvl[0] && (rc_lvl != 5'd2)};
       inv_pend_reg   <= 2'b00;
       inv_valid_reg  <= 1'b0;
     end else begin
@@ -204,17 +297,23 @@ module frs_garner #(
           nxt_copy_reg <= 1'b1;
           nxt_row_reg  <= LVL_ZERO;
           nxt_src_reg  <= LVL_ZERO;
-        end else if (nxt_copy_reg || nxt_final) begin
-          nxt_copy_reg <= 1'b0;
-          nxt_row_reg  <= nxt_row_reg + LVL_ONE;
-          nxt_src_reg  <= LVL_ZERO;
         end else begin
-          nxt_src_reg <= nxt_src_reg + LVL_ONE;
+          nxt_copy_reg  <= 1'b0;
+          nxt_row_reg   <= nn_row;
+          nxt_src_reg   <= nn_src;
+          pair_a_reg    <= nn_a;
+          tail_pend_reg <= nn_tail_pend;
         end
       end else if (slot_last) begin
         issuing_reg <= 1'b0;
       end else if (issuing_reg) begin
         grp_reg <= grp_reg + 4'd1;
+      end
+
+      if (step_start) begin
+        dist_cnt_reg <= 5'd1;
+      end else if (dist_cnt_reg != DIST_SAT) begin
+        dist_cnt_reg <= dist_cnt_reg + 5'd1;
       end
 
       gc_rd_en_reg <= prefetch;
@@ -428,20 +527,21 @@ module frs_garner #(
     end
   endgenerate
 
-  // running value of each group, one word of all lanes
+  // running values, one word of all lanes
   wire [LANES*36-1:0] temp_rd_data;
 
+  // a word for each group and row parity, because two rows are in flight
   frs_ram_1r1w #(
       .WIDTH (LANES * 36),
-      .DEPTH (`FRS_GROUPS),
-      .ADDR_W(4)
+      .DEPTH (2 * `FRS_GROUPS),
+      .ADDR_W(5)
   ) u_temp (
       .clk    (clk),
       .wr_en  (temp_wr_en),
-      .wr_addr(res_grp),
+      .wr_addr({res_row[0], res_grp}),
       .wr_data(lane_res_data),
       .rd_en  (own_rd_en && (src_reg != LVL_ZERO)),
-      .rd_addr(grp_reg),
+      .rd_addr({row_reg[0], grp_reg}),
       .rd_data(temp_rd_data)
   );
 

@@ -89,8 +89,9 @@ module frs_garner_lane (
   end
 
   frs_mont_mul #(
-      .A_W  (A_W),
-      .TAG_W(1)
+      .A_W     (A_W),
+      .TAG_W   (1),
+      .MQ_SPLIT(`FRS_GARNER_MQ_SPLIT)
   ) u_mont (
       .clk      (clk),
       .rst_n    (rst_n),

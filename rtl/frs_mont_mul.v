@@ -2,7 +2,10 @@
 
 module frs_mont_mul #(
     parameter A_W   = 36,
-    parameter TAG_W = 1
+    parameter TAG_W = 1,
+    // 1: the product m q takes one more stage (frs_mul36 PP_SPLIT), and so
+    // does the multiplier; the Garner lanes use it, the butterflies do not
+    parameter MQ_SPLIT = 0
 ) (
     input              clk,
     input              rst_n,
@@ -17,7 +20,7 @@ module frs_mont_mul #(
     output [TAG_W-1:0] out_tag
 );
 
-  localparam LAT = `FRS_MONT_LAT;
+  localparam LAT = `FRS_MONT_LAT + MQ_SPLIT;
   localparam MUL_LAT = `FRS_MUL36_LAT;
   localparam HALF_W = 18;
   localparam EXT_W = 38;
@@ -25,7 +28,7 @@ module frs_mont_mul #(
   // stage indices, counted in clock edges after the input cycle
   localparam ST_PROD = 1 + MUL_LAT;
   localparam ST_MLO = ST_PROD + 2;
-  localparam ST_MQ = ST_MLO + MUL_LAT;
+  localparam ST_MQ = ST_MLO + MUL_LAT + MQ_SPLIT;
   localparam ST_SUM = ST_MQ + 1;
 
   // operand a, widened to 38 bits
@@ -160,7 +163,9 @@ module frs_mont_mul #(
   wire [71:0] mq;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  frs_mul36 u_mul_mq (
+  frs_mul36 #(
+      .PP_SPLIT(MQ_SPLIT)
+  ) u_mul_mq (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (valid_s6_reg),
