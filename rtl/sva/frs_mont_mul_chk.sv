@@ -2,7 +2,8 @@
 
 module frs_mont_mul_chk #(
     parameter A_W   = 36,
-    parameter TAG_W = 1
+    parameter TAG_W = 1,
+    parameter MQ_SPLIT = 0
 ) (
     input             clk,
     input             rst_n,
@@ -17,7 +18,7 @@ module frs_mont_mul_chk #(
     input [TAG_W-1:0] out_tag
 );
 
-  localparam LAT = `FRS_MONT_LAT;
+  localparam LAT = `FRS_MONT_LAT + MQ_SPLIT;
 
   logic [LAT-1:0] valid_pipe;
   logic [35:0]    q_pipe[LAT];
@@ -54,5 +55,6 @@ endmodule
 
 bind frs_mont_mul frs_mont_mul_chk #(
     .A_W  (A_W),
-    .TAG_W(TAG_W)
+    .TAG_W(TAG_W),
+    .MQ_SPLIT(MQ_SPLIT)
 ) u_mont_mul_chk (.*);
