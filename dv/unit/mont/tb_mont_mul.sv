@@ -3,9 +3,11 @@
 module tb_mont_mul;
 
   parameter A_W = 38;
+  // 1 as in the Garner lanes: m q over one more stage
+  parameter MQ_SPLIT = 0;
 
   localparam TAG_W = 16;
-  localparam LAT = `FRS_MONT_LAT;
+  localparam LAT = `FRS_MONT_LAT + MQ_SPLIT;
   localparam longint unsigned R = 64'd1 << 36;
   localparam longint unsigned A_MAX = (64'd1 << A_W) - 1;
   localparam int WATCHDOG = 200000;
@@ -32,8 +34,9 @@ module tb_mont_mul;
   always #1 clk = ~clk;
 
   frs_mont_mul #(
-      .A_W  (A_W),
-      .TAG_W(TAG_W)
+      .A_W     (A_W),
+      .TAG_W   (TAG_W),
+      .MQ_SPLIT(MQ_SPLIT)
   ) dut (
       .clk      (clk),
       .rst_n    (rst_n),
