@@ -945,13 +945,63 @@ first, packed contiguously four words to a beat, so coefficient j starts at
 word ``W j`` of the stream. It sustains one beat a cycle.
 
 Garner spends one extra step per tile copying row 0 into the digit buffer,
-so a tile takes 16 (L(L-1)/2 + 1) cycles. A lane registers the operands of a
-step in the cycle after its issue, adds them in the next cycle and starts the
-multiplier in the third, because the reads through the row select of the
-macros leave no time for the whole add. K_i - v_j is formed as the digit is
-registered, so the add stage adds two operands, t and K_i - v_j. The result
-of a step is therefore written 15 cycles after its issue, one cycle before
-the next step of the same group reads it.
+and step (i, j), for 0 <= j < i < L, turns the running value t_i of row i
+into (t_i + K_i - v_j) (q_j^-1 mod q_i) R mod q_i. Step (i, j) reads the
+running value that step (i, j - 1) wrote (the tile word when j = 0) and the
+digit v_j that step (j, j - 1) wrote (the copy when j = 0). A lane registers
+the operands of a step in the cycle after its issue, adds them in the next
+cycle and starts the multiplier in the third, because the reads through the
+row select of the macros leave no time for the whole add. K_i - v_j is
+formed as the digit is registered, so the add stage adds two operands, t and
+K_i - v_j. The Garner multiplier takes 13 cycles, one more than the
+butterflies' (below), so the result of a step is written 16 cycles after its
+issue and can be read 17 cycles after it. This is the pipeline depth
+``G_DEPTH`` of ``frs_garner``.
+
+Issue order. The rows of a tile are taken in pairs (a, a + 1) that end at
+row L - 1: (L - 2, L - 1), (L - 4, L - 3) and so on down to (1, 2) when L is
+odd, or to (0, 1) when L is even, where row 0 is the copy and the pair (0, 1)
+has only the step (1, 0). The copy comes first, then the pairs from the
+lowest up. Within a pair the two rows alternate, (a, 0),
+(a + 1, 0), (a, 1), (a + 1, 1), ..., (a, a - 1), (a + 1, a - 1), and the
+last step (a + 1, a) of a pair is issued right after the first step of the
+next pair. A tile at L = 5, for example, issues the copy, (1, 0), (2, 0),
+(3, 0), (2, 1), (4, 0), (3, 1), (4, 1), (3, 2), (4, 2) and (4, 3). Each step
+then reads results of steps issued at least two slots (32 cycles) earlier,
+except the last step of the tile (L >= 3), whose row has no other step left
+and whose tile no other step. It waits until 19 cycles after the step before
+it, a bubble of 3 cycles. ``frs_garner`` issues a step that reads the result
+of the step issued last only ``G_DIST`` = ``G_DEPTH`` + ``G_SPARE`` = 19
+cycles after it, so every read of a result comes at least 2 cycles
+(``G_SPARE``) after the first cycle in which it could, at every L. The order
+keeps the step count of 1 + L (L - 1) / 2, so a tile takes 16 (L (L - 1) / 2
++ 1) cycles plus 3 from L = 3 on, and the reconstruction rate at N = 2^10,
+L = 24 changes from 23.10 to 23.16 cycles per coefficient. The inverse of
+step (i, j) is read from ``INV_BASE + i (i - 1) / 2 + j`` of the constant
+RAM, one step ahead as before. The running values hold a word per group and
+row parity, because the two rows of a pair are in flight together. Step
+(a + 1, 0) shares its word with row a - 1, whose last step is issued just
+before it and has read the word before (a + 1, 0) writes it.
+``frs_garner_chk`` rebuilds the order from L and checks every issued step
+against it, and checks that every read of a running value or a digit comes
+after the right step wrote the word and at least 2 cycles after the first
+cycle in which it could be read.
+
+Garner multiplier. The latest path of the default build ran in the
+Garner multiplier, from the register of q to a partial product of m q, and
+the row order above left no cycle to add a stage. With the pair order the
+Garner lanes instantiate ``frs_mont_mul`` with ``MQ_SPLIT`` = 1
+(``FRS_GARNER_MQ_SPLIT``), which has ``frs_mul36`` (``PP_SPLIT``) form each
+18 by 18 bit partial product of m q from two 9 by 18 bit products in one
+stage and their sum in the next. The butterflies keep ``MQ_SPLIT`` = 0 and
+their 12-cycle multiplier, because their schedule is fixed by the transform
+stage distance and their path did not fail. A stage in the multiplier was
+chosen over a recoded q or multiples of q formed a slot ahead because it
+does not depend on how synthesis builds the multiply, leaves the operands
+and the checker of ``frs_mont_mul`` as they are, and costs registers only
+in the 16 Garner lanes (frs_garner grows from 173,307 to 184,260 cells in
+the default build). The default build now meets 2.60 ns with 17 ps to
+spare, and its latest path has left the multiplier.
 
 The multiplier operands that all lanes share (the inverse, q_i and -q_i^-1)
 are passed to the lanes on nets marked ``keep``, and synthesis is told not to
@@ -984,7 +1034,7 @@ adder, the multiplier and the read registers.
      - 13, 9, 27
    * - running values ``u_temp``
      - 1
-     - 16 x 576
+     - 32 x 576
      - 13, 13, 13
 
 A tile RAM holds both tile halves, and row i and group g of half h are at

@@ -203,3 +203,88 @@ below.
        of that half has read every word, and it fires when the transform is
        let start before the load ends.
      - ``recon_lanes`` (seed 65), ``load_unload_race``
+
+Review of the Garner issue order and the Garner multiplier stage
+----------------------------------------------------------------
+
+The default build missed 2.60 ns by under 1 ps in the Garner multiplier, and
+the row-by-row Garner order had no cycle in which to add a stage: step
+(i, j + 1) read the running value of step (i, j) 16 cycles after its issue,
+the depth of the pipeline. The order was changed to interleave two rows, the
+Garner multiplier was given one more stage for m q, and the cases below were
+worked through before the RTL was written. The invariant is that every
+result a Garner step reads was written at least 2 cycles before the cycle
+in which it is read, that is 2 cycles beyond the 17-cycle pipeline of issue,
+operands, add and multiplier, at every L from 1 to L_MAX.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The row order with one more multiplier stage. Step (i, j + 1) is
+       issued 16 cycles after step (i, j), whose result is now written 16
+       cycles after its issue, so group g reads its old running value and
+       every digit from row 2 on is wrong.
+     - high
+     - Rows a and a + 1 of a pair alternate, and the last step of a pair
+       follows the first step of the next pair, so a step reads no result of
+       a step issued less than two slots (32 cycles) before it.
+     - the issue-order and spare-cycle checks of ``frs_garner_chk``, the
+       recon unit list (``recon_l1``, ``recon_l2l3``, ``recon_l24``, the
+       ``small_build`` suites at every L from 1 to L_MAX 2 and 6,
+       ``recon_random``)
+   * - L of 3 or more, last step (L - 1, L - 2) of a tile. Its row has no
+       other step left, so it follows (L - 1, L - 3) at 16 cycles, and no
+       step of the tile is left to put between them.
+     - high
+     - ``frs_garner`` issues a step that reads the result of the step issued
+       last only ``G_DIST`` = 19 cycles after it (``G_DEPTH`` 17 plus
+       ``G_SPARE`` 2), a bubble of 3 cycles per tile.
+     - the spare-cycle check (which reports 2 spare cycles as the fewest in
+       every recon unit test from L = 3), ``make garner-fault`` (the distance
+       shortened by one cycle on a copy is caught at L = 3 and L = 24)
+   * - Two rows in flight with one running-value word per group: step
+       (a + 1, j) overwrites the value of row a before (a, j + 1) reads it.
+     - high
+     - The running values hold a word per group and row parity (32 words,
+       the same 32 x 46 macros). Step (a + 1, 0) shares the word of row
+       a - 1, whose last step is issued just before it and reads the word 32
+       cycles before it is written.
+     - the running-value row check of ``frs_garner_chk`` (the word read was
+       written by the step before in the same row), the recon unit list
+   * - L even, from 4. The first step after the copy is (2, 0), whose
+       inverse is the second of the table, but the prefetch at the start of
+       the job and at the end of each tile pointed at the first.
+     - medium
+     - The inverse of step (i, j) is read from ``INV_BASE + i (i - 1) / 2 +
+       j``, and the first step of a tile is (1, 0) at odd L and at L = 2,
+       and (2, 0) at other even L.
+     - ``recon_l24``, ``recon_l12``, the ``small_build`` suites, the
+       constant address check of ``tb_recon``
+   * - L = 2: (1, 0) follows the copy at 16 cycles and reads digit v_0.
+     - low
+     - None needed. The copy writes v_0 3 cycles after its issue, so 12
+       cycles are spare; the copy is not counted as a step whose result
+       needs the distance.
+     - ``recon_l2l3``, ``recon_lmax2``, the spare-cycle check
+   * - Step (a + 1, 0) reads tile row a + 1 before row a is finished, so a
+       tile whose rows arrive slowly could wait longer than before.
+     - low
+     - None needed. ``recon_rate_n10`` and ``recon_rate_n12`` were measured
+       again at every L from 2 to 24; the largest change is at N = 2^10,
+       L = 24, from 23.10 to 23.16 cycles per coefficient.
+     - ``recon_rate_n10``, ``recon_rate_n12``, ``recon_perf_n1024``,
+       ``recon_perf_n4096``
+   * - The butterflies share ``frs_mont_mul``. One more stage in all of them
+       would cut into their 14 spare cycles and move the transform stage
+       distance check.
+     - medium
+     - The stage is a parameter (``MQ_SPLIT``) that only the Garner lanes
+       set. The butterflies and the twiddle unit keep 12 cycles.
+     - ``mont_a38_split`` (the Garner setting against the C reference),
+       ``mont_a36``, ``mont_a37``, ``mont_a38``, the latency assertion of
+       ``frs_mont_mul_chk`` with the parameter, the intt unit list

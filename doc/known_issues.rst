@@ -13,25 +13,15 @@ Unmet targets and failing checks
 
    * - Item
      - State
-   * - The default build misses 2.60 ns by under 1 ps in synthesis (``make
-       synth-full``, reported as a slack of -0 ps). The latest path runs in
-       the Montgomery multiplier of a Garner lane, from the register of q to
-       a partial product of m q.
-     - Two RTL changes were made for the clock. The two-cycle butterfly adds
-       closed the -30 ps miss of the layout build, which now meets with 0 ps
-       to spare, but the default build then missed by 6 ps on the Garner
-       multiplier operands, which synthesis had joined into one register for
-       all 16 lanes. Forming K_i - v_j with the Garner operands and keeping
-       the shared lane operands apart took that to under 1 ps. Both builds
-       end at the margin, because synthesis spends the spare time of every
-       path on area. ``make synth`` fails while the default build misses.
    * - The equivalence of ``frs_garner`` is undecided in both its netlists
        (``make equiv-synth``, ``make equiv-pnr``).
      - Both jobs ran out of their 3,600 s budget on the shared Garner buffers
        (the RTL before K_i - v_j was moved into the operand stage), with the
-       open points at the pins of the register file macros. On the final
-       synthesized netlist the job ran out of 2,700 s on four threads with
-       13,526 points open, the first the write enable of a tile macro. ``make signoff``
+       open points at the pins of the register file macros. On the
+       synthesized netlist of the RTL before the Garner issue order change
+       the job ran out of 2,700 s on four threads with 13,526 points open,
+       the first the write enable of a tile macro. No job has run on the RTL
+       with the pair order and the Garner multiplier stage. ``make signoff``
        and ``make pnr`` fail while it is undecided. Every other unit, the
        parts of ``frs_intt`` and the ``frs_top`` wiring are proved.
    * - ``frs_intt`` laid out on its own, with its parts kept as modules,
@@ -42,7 +32,9 @@ Unmet targets and failing checks
        every path meets. ``make pnr-report`` fails on this unit.
    * - The routed netlist of the whole top is not checked for equivalence,
        and the routed ``frs_garner`` of the unit-by-unit layout is of the RTL
-       before K_i - v_j was moved into the operand stage.
+       before K_i - v_j was moved into the operand stage. The layouts, the
+       gate-level test and the reset test are of the RTL before the Garner
+       issue order and multiplier stage were changed.
      - The routed units are proved from their own layouts. ``frs_intt`` is
        flat inside the whole top, so its parts cannot be proved from that
        netlist. The final Garner RTL is laid out only inside the whole top.
@@ -67,6 +59,13 @@ Verification gaps
      - No run on an idle machine was timed. Most of the time is the build of
        the default top-level model under Verilator, for ``make test`` and
        again for ``make coverage``.
+   * - The coverage figures (``make coverage``) and the run time of
+       ``make ci`` are of the RTL before the Garner issue order and
+       multiplier stage were changed.
+     - Not run again on this RTL. The new lines of ``frs_garner``,
+       ``frs_mont_mul`` and ``frs_mul36`` are run by the recon, mont and
+       transform unit lists and the top-level tests, but their line and
+       branch coverage is not measured.
    * - The wrap of a slot generation at 2^16 and the saturation of the
        completion cycle count are not tested at the top level.
      - They take tens of millions of cycles there. The generation wrap is
@@ -104,18 +103,20 @@ Design weaknesses
      - Effect
    * - Synthesis spends the spare time of each path on area, so the layout
        estimate of ``make synth`` ends within a few ps of the 80 ps setup
-       margin of the constraints, and a change anywhere in the text moves
-       the latest path. The timing report before repair misses by up to
+       margin of the constraints (+17 ps for the default build, +9 ps for
+       the layout build), and a change anywhere in the text moves the latest
+       path. The timing report before repair misses by up to
        0.45 ns on wide nets whose buffers are left to layout and on the
        first stage of ``frs_mul36``.
      - The default build is not laid out, so its timing after layout is not
        measured. The whole top of the layout build meets 2.60 ns at both
        corners after layout.
-   * - The result of a Garner step is written one cycle before the next step
-       of its group reads it.
-     - No spare cycle. A longer Garner pipeline would break the schedule,
-       and the read-during-write assertion of the RAM checker would catch
-       it.
+   * - The last step of each Garner tile from L = 3 on follows the step
+       whose running value it reads, and waits 3 cycles for the distance of
+       19 cycles (2 spare). No step of the tile is left to put between them.
+     - 3 cycles per tile. The next tile's copy could fill the gap but is not
+       issued before the tile ends. The distance and the issue order are
+       checked in simulation by ``frs_garner_chk``, not proved.
    * - The seed build at LOG_N_MAX 16 takes 572 cycles against the shortest
        limb transform of 667 cycles (N = 2^10, NUM_BF 8).
      - A margin of 95 cycles. A longer build would stall the next transform.
@@ -123,9 +124,9 @@ Design weaknesses
        carries q and 3q through its pipeline, and the seed tables are
        replicated per lane.
      - Area only.
-   * - Reconstruction at N = 2^10 and L = 24 takes 23.1 cycles per
-       coefficient against the limit of 24.
-     - A margin of 4%, with 200-cycle read latency.
+   * - Reconstruction at N = 2^10 and L = 24 takes 23.16 cycles per
+       coefficient against the limit of 24 (``recon_rate_n10``).
+     - A margin of 3.5%, with 200-cycle read latency.
    * - The twiddle seed tables are the largest arrays left in flip-flops
        (32 tables of 64 by 36 bits at the layout build, 73,728 bits).
      - Each lane reads its own address in the same cycle, so the copies

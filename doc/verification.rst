@@ -33,6 +33,8 @@ Running the tests
      - the planted faults of ``dv/mutants/mutants.tsv`` against their tests
    * - ``make mutant-proofs``
      - the equivalence proofs of the surviving mutants m08 and m21
+   * - ``make garner-fault``
+     - the planted Garner distance fault on a copy of the tree (see Mutants)
    * - ``make formal``
      - the proofs of the control properties, described under Formal proofs
    * - ``make coverage``
@@ -211,7 +213,8 @@ Unit testbenches
      - RAM and FIFO wrappers, behavioural and macro builds
      - queue and array models
    * - dv/unit/mont
-     - Montgomery multiplier
+     - Montgomery multiplier, with and without the Garner stage
+       (``mont_a38_split``, ``MQ_SPLIT`` 1)
      - 128-bit C arithmetic
    * - dv/unit/intt
      - transform engine, polynomial buffer and twiddle unit, and one
@@ -233,6 +236,16 @@ Unit testbenches
    * - dv/unit/dma
      - read and write engines
      - AXI4 memory model and command models
+
+The recon unit list runs the Garner issue order at L = 1 (``recon_l1``), 2
+and 3 (``recon_l2l3``), 6, 12 and 24 (``recon_l24``, also unsigned and with
+macros), at every L of the L_MAX 2 and 6 builds (``small_build``) and at
+random L. ``frs_garner_chk`` rebuilds the order of the architecture from L
+and fails a test when a step is issued out of it, when a step reads a
+running value or a digit that is not yet written, that another row wrote,
+or fewer than 2 cycles after the first cycle in which it could be read. It
+prints the fewest spare cycles seen, which is 2 in every recon unit test
+from L = 3 (the last step of a tile).
 
 The limb unit of the derivation engine is also tested alone, with the write
 queue of ``frs_derive`` in its testbench. The consumer of the queue stands in
@@ -686,6 +699,14 @@ outcomes and the waivers. Of the thirty, 26 are killed by their tests, two
 (m05, m09) are waived as equivalent with their reasons, and two (m08, m21)
 are proved equivalent by SymbiYosys under the assumptions written in
 ``dv/formal/mutants/README.rst``.
+
+``make garner-fault`` (``dv/garner_fault/run.py``) plants one more fault by
+hand, on a copy of the tree: ``G_SPARE`` of ``frs_garner`` from 2 to 1,
+which issues the last step of each tile one cycle earlier, 18 cycles after
+the step whose running value it reads. It runs ``recon_l2l3`` and
+``recon_l24`` on an unchanged copy, which must pass, and on the faulty copy,
+where both must fail on the spare-cycle check of ``frs_garner_chk``. The
+data stay right with one spare cycle, so only the check can catch it.
 
 Run time
 --------

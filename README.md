@@ -55,11 +55,14 @@ and verified with a SystemVerilog testbench and a C reference model.
 
 This is release 1.0 of the block, and the VERSION register reads 0x00010000.
 Every feature of the interface specification is built and tested, and no
-data corruption or hang is known. Three sign-off checks are not met: the
-synthesis of the default build misses its setup margin by under 1 ps, the
-equivalence of `frs_garner` with its RTL is undecided, and `frs_intt` laid
-out on its own misses WC setup by 5.6 ps at an input. `make synth`, `make
-signoff` and `make pnr` therefore fail. doc/known_issues.rst lists them with
+data corruption or hang is known. `make synth` passes: both builds meet
+2.60 ns after the 80 ps setup uncertainty, since the Garner issue order
+interleaves two rows and the Garner multiplier forms m q over one more stage
+(doc/architecture.rst). Two sign-off checks are not met: the equivalence of
+`frs_garner` with its RTL is undecided, and `frs_intt` laid out on its own
+misses WC setup by 5.6 ps at an input. `make signoff` and `make pnr`
+therefore fail. The layout, equivalence and gate-level figures below are of
+the RTL before the Garner change. doc/known_issues.rst lists the checks with
 their figures.
 
 ## Building and testing
@@ -81,6 +84,7 @@ runs it. The targets it runs are the first eight of this table.
 | `make synth` | synthesis of the default and the layout build for ASAP7 at the slow corner (`synth-full`, `synth-pnr`) |
 | `make pnr` | layout of the whole top and of every unit of the layout build, then `make signoff` |
 | `make signoff` | equivalence of the synthesized and routed netlists, the gate-level test and the reset test from X |
+| `make garner-fault` | the Garner issue distance shortened by one cycle on a copy of the tree, which the Garner checker must catch |
 
 `make synth`, `make pnr` and `make signoff` run outside CI. The shipped
 builds are the default (LOG_N_MAX 16, L_MAX 24, NUM_BF 8), the layout build
@@ -101,15 +105,46 @@ target.
 | Figure | Measured | Target | Test (make target) |
 |---|---|---|---|
 | Butterfly utilization, N = 2^16, L = 24, NUM_BF 8 | 97.2% | at least 85% | utilization_n16_l24 (`make test-long`) |
-| Reconstruction cycles per coefficient, N = 2^10, L = 2 / 12 / 24 | 1.62 / 6.60 / 23.10 | at most L | recon_rate_n10 (`make test`) |
-| Reconstruction cycles per coefficient, N = 2^12, L = 2 / 12 / 24 | 1.20 / 5.21 / 19.17 | at most L | recon_rate_n12 (`make test`) |
+| Reconstruction cycles per coefficient, N = 2^10, L = 2 / 12 / 24 | 1.62 / 6.67 / 23.16 | at most L | recon_rate_n10 (`make test`) |
+| Reconstruction cycles per coefficient, N = 2^12, L = 2 / 12 / 24 | 1.21 / 5.23 / 19.19 | at most L | recon_rate_n12 (`make test`) |
 | Reconstruction cycles per coefficient, N = 2^16, L = 24 | 17.96 | at most L | utilization_n16_l24 (`make test-long`) |
 | Four back-to-back L = 24 commits, cycles from each COMMIT write | 9,296 / 18,733 / 27,610 / 36,739 | at most 50,000 | commit_burst_l24 (`make test`) |
 | Job cycle count with commits on other slots, against the same job alone | 39,931 against 39,931 (0.0%) | within 2% | commit_during_job (`make test`) |
-| Line and branch coverage of rtl/, cover points of the test plan | 100% of lines (2,368 of 2,368), 100% of branches (898 of 898), 42 of 42 cover points | at least 90% each, every cover point | `make coverage` |
+| Line and branch coverage of rtl/, cover points of the test plan (RTL before the Garner issue order change) | 100% of lines (2,368 of 2,368), 100% of branches (898 of 898), 42 of 42 cover points | at least 90% each, every cover point | `make coverage` |
 
-Every L from 2 to 24 meets the reconstruction target at N = 2^10 and 2^12;
-the tightest case is N = 2^10 at L = 24, 4% under the limit.
+Every L from 2 to 24 meets the reconstruction target at N = 2^10 and 2^12
+with the Garner issue order of two interleaved rows (doc/architecture.rst);
+the tightest case is N = 2^10 at L = 24, 3.5% under the limit (23.10 with
+the row order before it).
+
+Reconstruction cycles per coefficient at every L, from `recon_rate_n10` and
+`recon_rate_n12` (`make test`):
+
+| L | N = 2^10 | N = 2^12 |
+|---|---|---|
+| 2 | 1.62 | 1.21 |
+| 3 | 1.78 | 1.29 |
+| 4 | 2.15 | 1.54 |
+| 5 | 2.58 | 1.89 |
+| 6 | 2.96 | 2.24 |
+| 7 | 3.37 | 2.60 |
+| 8 | 3.90 | 2.98 |
+| 9 | 4.37 | 3.35 |
+| 10 | 4.99 | 3.83 |
+| 11 | 5.79 | 4.50 |
+| 12 | 6.67 | 5.23 |
+| 13 | 7.61 | 6.02 |
+| 14 | 8.64 | 6.89 |
+| 15 | 9.73 | 7.82 |
+| 16 | 10.92 | 8.81 |
+| 17 | 12.15 | 9.88 |
+| 18 | 13.50 | 11.02 |
+| 19 | 14.91 | 12.21 |
+| 20 | 16.42 | 13.48 |
+| 21 | 17.98 | 14.80 |
+| 22 | 19.65 | 16.21 |
+| 23 | 21.37 | 17.67 |
+| 24 | 23.16 | 19.19 |
 
 Synthesis for ASAP7 (RVT, slow corner) at 2.60 ns, with a setup uncertainty
 of 80 ps in the constraints. The slack is that of the synthesis tool's layout
@@ -117,8 +152,14 @@ estimate, which counts the buffers, wires and clock tree that layout adds.
 
 | Build | Worst setup slack | Cells | Area | Make target |
 |---|---|---|---|---|
-| default (LOG_N_MAX 16, L_MAX 24, NUM_BF 8) | -0 ps (missed by under 1 ps, in a Garner lane multiplier) | 754,827 | 461,569 um^2 | `make synth-full` |
-| layout (LOG_N_MAX 12, L_MAX 6, NUM_BF 8) | +8 ps | 666,625 | 135,712 um^2 | `make synth-pnr` |
+| default (LOG_N_MAX 16, L_MAX 24, NUM_BF 8) | +17 ps | 766,077 | 463,491 um^2 | `make synth-full` |
+| layout (LOG_N_MAX 12, L_MAX 6, NUM_BF 8) | +9 ps | 676,665 | 137,504 um^2 | `make synth-pnr` |
+
+The latest path of the default build runs in `frs_garner`, from the read
+register of a digit macro to the K_i - v_j operand register of a lane, and
+that of the layout build in a Garner lane multiplier, from its register of
+the inverse to a partial product of a b. Both runs are of the RTL with the
+Garner issue order of two interleaved rows (commit 6161299).
 
 Cells and area by unit, from the same runs (area in um^2):
 
@@ -128,14 +169,20 @@ Cells and area by unit, from the same runs (area in um^2):
 | frs_queue | 14,118 | 2,068.3 | 14,118 | 2,068.1 |
 | frs_slots | 29,476 | 13,107.3 | 8,814 | 3,468.6 |
 | frs_derive | 51,858 | 8,088.8 | 47,963 | 7,524.4 |
-| frs_seq | 21,507 | 3,189.8 | 11,160 | 1,623.3 |
+| frs_seq | 21,514 | 3,191.3 | 11,160 | 1,623.3 |
 | frs_dma_rd | 6,220 | 921.3 | 6,226 | 918.5 |
 | frs_dma_wr | 2,464 | 1,264.7 | 2,464 | 1,264.6 |
 | frs_intt | 243,625 | 336,512.8 | 306,704 | 64,074.7 |
-| frs_garner | 173,307 | 63,154.0 | 170,857 | 39,610.5 |
-| frs_recon | 203,273 | 32,082.2 | 93,989 | 14,559.0 |
+| frs_garner | 184,260 | 65,009.8 | 180,950 | 41,389.2 |
+| frs_recon | 203,563 | 32,146.3 | 93,936 | 14,571.7 |
 | frs_packer | 7,896 | 1,032.6 | 3,246 | 453.0 |
 | frs_top glue | 11 | 1.0 | 11 | 1.0 |
+
+The layout and equivalence figures below, and the gate-level and reset
+tests, are of the RTL before the Garner issue order and multiplier stage
+were changed, which changed `frs_garner`, `frs_garner_lane`, `frs_mont_mul`
+and `frs_mul36` (the last two only where the Garner lanes set `MQ_SPLIT`).
+They have not been run again on this RTL.
 
 The layout build is laid out whole by `make pnr-top`, at 2.60 ns with the
 same 80 ps setup uncertainty and the port delays of the top-level
