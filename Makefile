@@ -1,6 +1,7 @@
 BUILD ?= build
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
+MODELS ?= $(BUILD)/models
 
 include tools/tools.mk
 include dv/mutants/mutants.mk
@@ -10,6 +11,8 @@ include syn/pnr/pnr.mk
 include dv/coverage/coverage.mk
 
 RTL_F := rtl/frs.f
+
+LONG_LISTS := dv/top/long.list
 TOP := frs_top
 
 CONFIGS := default pnr tiny bf4
@@ -18,7 +21,8 @@ PARAMS_pnr := LOG_N_MAX=12 L_MAX=6 NUM_BF=8
 PARAMS_tiny := LOG_N_MAX=10 L_MAX=2 NUM_BF=2
 PARAMS_bf4 := LOG_N_MAX=16 L_MAX=24 NUM_BF=4
 
-.PHONY: all ci lint lint-verilator lint-slang test test-unit test-model test-extra test-long elab clean
+.PHONY: all ci ci-checks ci-tests lint lint-verilator lint-slang test test-unit test-model \
+  test-extra test-long test-sims elab clean
 
 all: lint test elab
 
@@ -48,13 +52,20 @@ test-model:
 	$(PYTHON) dv/model/crosscheck.py
 
 test-unit:
-	$(PYTHON) dv/run_tests.py -j $(JOBS) --build $(BUILD)/tests
+	$(PYTHON) dv/run_tests.py -j $(JOBS) --build $(BUILD)/tests --models $(MODELS)
 
 test-extra:
 	$(PYTHON) dv/run_tests.py -j $(JOBS) --build $(BUILD)/tests-extra --suite extra
 
 test-long:
-	$(PYTHON) dv/run_tests.py -j $(JOBS) --build $(BUILD)/tests-long --list dv/top/long.list
+	$(PYTHON) dv/run_tests.py -j $(JOBS) --build $(BUILD)/tests-long --models $(MODELS) \
+	  $(foreach l,$(LONG_LISTS),--list $(l))
+
+# the simulations of make test and make test-long in one pool, so the long runs
+# start first
+test-sims:
+	$(PYTHON) dv/run_tests.py -j $(JOBS) --build $(BUILD)/tests --models $(MODELS) \
+	  $(foreach l,$(LONG_LISTS),--add-list $(l))
 
 elab:
 	@set -e; for cfg in $(CONFIGS); do \
@@ -67,7 +78,25 @@ elab:
 clean:
 	rm -rf $(BUILD)
 
-ci: lint test test-long elab mutants mutant-proofs formal coverage
+# Two lanes run side by side: the simulations, and the checks with the mutants.
+# Each phase prints its wall time, and the summary follows.
+CI_TIMES := $(BUILD)/ci-times.txt
+CI_CHECKS := lint elab formal mutant-proofs mutants
+CI_TESTS := test-model test-sims coverage
+
+ci:
+	@mkdir -p $(BUILD); rm -f $(CI_TIMES)
+	@status=0; start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j2 -Oline ci-checks ci-tests || status=1; \
+	echo "phase times (s), two lanes side by side on $$(nproc) cores:"; cat $(CI_TIMES); \
+	echo "make ci: $$(( $$(date +%s) - start )) s"; exit $$status
+
+ci-checks ci-tests:
+	@set -e; for phase in $(if $(filter ci-checks,$@),$(CI_CHECKS),$(CI_TESTS)); do \
+	  start=$$(date +%s); \
+	  $(MAKE) --no-print-directory $$phase || { echo "$$phase FAILED after $$(( $$(date +%s) - start )) s" >> $(CI_TIMES); exit 1; }; \
+	  echo "$$phase $$(( $$(date +%s) - start ))" >> $(CI_TIMES); \
+	done
 
 include syn/synth.mk
 include tools/signoff.mk

@@ -22,6 +22,9 @@ BUILD_LOCK = threading.Lock()
 SHARED_BUILDS = {}
 SHARED_BUILD_TIMEOUT = 3600
 COVERAGE_BUILD_JOBS = 4
+SOURCE_DIRS = ["rtl", "dv", "sw/include"]
+SOURCE_EXTS = (".v", ".sv", ".vh", ".svh", ".f", ".c", ".h")
+_SOURCE_DIGEST = None
 
 
 class Test:
@@ -184,25 +187,56 @@ def model_key(test):
     return hashlib.sha1(key.encode()).hexdigest()[:16]
 
 
-def shared_build(test, build_dir, log):
+# A model is reused from an earlier run only when its command and every source
+# file are unchanged, so a stale model is never run.
+def source_digest():
+    global _SOURCE_DIGEST
+    with BUILD_LOCK:
+        if _SOURCE_DIGEST is None:
+            digest = hashlib.sha1()
+            for top in SOURCE_DIRS:
+                for base, dirs, files in os.walk(os.path.join(ROOT, top)):
+                    dirs.sort()
+                    for name in sorted(files):
+                        if name.endswith(SOURCE_EXTS):
+                            path = os.path.join(base, name)
+                            digest.update(os.path.relpath(path, ROOT).encode() + b"\0")
+                            with open(path, "rb") as handle:
+                                digest.update(handle.read())
+            _SOURCE_DIGEST = digest.hexdigest()
+        return _SOURCE_DIGEST
+
+
+def shared_build(test, models_dir, log):
     digest = model_key(test)
     with BUILD_LOCK:
         entry = SHARED_BUILDS.setdefault(digest, {"lock": threading.Lock(), "ok": None})
-    obj = os.path.join(build_dir, "models", digest)
+    obj = os.path.join(models_dir, digest)
     build_log = obj + ".log"
+    stamp_path = os.path.join(obj, "built.stamp")
     with entry["lock"]:
         if entry["ok"] is None:
             build, _ = verilator_command(test, obj, True, obj)
-            os.makedirs(obj, exist_ok=True)
-            with open(build_log, "w") as out:
-                out.write("$ " + " ".join(shlex.quote(c) for c in build) + "\n")
-                out.flush()
-                try:
-                    proc = subprocess.run(build, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
-                                          timeout=SHARED_BUILD_TIMEOUT)
-                    entry["ok"] = proc.returncode == 0
-                except subprocess.TimeoutExpired:
-                    entry["ok"] = False
+            stamp = json.dumps([build, source_digest()])
+            if os.path.exists(stamp_path) and open(stamp_path).read() == stamp:
+                entry["ok"] = True
+            else:
+                if os.path.exists(stamp_path):
+                    os.remove(stamp_path)
+                os.makedirs(obj, exist_ok=True)
+                with open(build_log, "w") as out:
+                    out.write("$ " + " ".join(shlex.quote(c) for c in build) + "\n")
+                    out.flush()
+                    try:
+                        proc = subprocess.run(build, cwd=ROOT, stdout=out,
+                                              stderr=subprocess.STDOUT,
+                                              timeout=SHARED_BUILD_TIMEOUT)
+                        entry["ok"] = proc.returncode == 0
+                    except subprocess.TimeoutExpired:
+                        entry["ok"] = False
+                if entry["ok"]:
+                    with open(stamp_path, "w") as handle:
+                        handle.write(stamp)
     log.write(f"model {os.path.relpath(obj, ROOT)}, build log {os.path.relpath(build_log, ROOT)}\n")
     log.flush()
     if not entry["ok"]:
@@ -210,16 +244,16 @@ def shared_build(test, build_dir, log):
     return obj
 
 
-def prebuild(test, build_dir):
+def prebuild(test, models_dir):
     start = time.time()
     try:
-        shared_build(test, build_dir, io.StringIO())
-        print(f"built model of {test.name}  {time.time() - start:.1f} s", flush=True)
+        shared_build(test, models_dir, io.StringIO())
+        print(f"model of {test.name} ready  {time.time() - start:.1f} s", flush=True)
     except OSError as error:
         print(f"model of {test.name}: {error}", flush=True)
 
 
-def run_one(test, build_dir, coverage=False):
+def run_one(test, build_dir, models_dir, coverage=False):
     work = os.path.join(build_dir, test.name)
     os.makedirs(work, exist_ok=True)
     log_path = os.path.join(work, "sim.log")
@@ -230,15 +264,13 @@ def run_one(test, build_dir, coverage=False):
         try:
             if coverage and test.sim != "verilator":
                 raise ValueError("coverage needs a Verilator test")
-            if coverage:
+            if test.sim == "verilator":
                 stale = os.path.join(work, "coverage.dat")
                 if os.path.exists(stale):
                     os.remove(stale)
-                obj = shared_build(test, build_dir, log)
+                obj = shared_build(test, models_dir, log)
                 commands = verilator_command(test, work, True, obj)[1:]
                 start = time.time()
-            elif test.sim == "verilator":
-                commands = verilator_command(test, work)
             else:
                 lib = build_library(test.c_files, build_dir) if test.c_files else None
                 commands = default_command(test, lib)
@@ -280,17 +312,22 @@ def run_one(test, build_dir, coverage=False):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", action="append", help="test list glob, relative to the root")
+    parser.add_argument("--add-list", action="append", default=[],
+                        help="test list glob run beside the default lists or those of --list")
     parser.add_argument("--filter", default=None, help="regular expression on test names")
     parser.add_argument("--suite", default="ci",
                         help="suite to run (ci, extra, coverage or all), or several joined by commas")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "tests"))
+    parser.add_argument("--models", default=None,
+                        help="folder of the Verilator models, shared by the runs that name it "
+                        "(default: models below --build)")
     parser.add_argument("--coverage", action="store_true",
                         help="build Verilator tests with line, branch and user coverage and "
                         "write each test's coverage.dat")
     args = parser.parse_args()
 
-    tests = read_lists(args.list or DEFAULT_LISTS)
+    tests = read_lists((args.list or DEFAULT_LISTS) + args.add_list)
     if args.suite != "all":
         suites = args.suite.split(",")
         tests = [t for t in tests if t.suite in suites]
@@ -302,22 +339,34 @@ def main():
         print("0 passed, 0 failed")
         return 1
     os.makedirs(args.build, exist_ok=True)
+    models_dir = os.path.abspath(args.models or os.path.join(args.build, "models"))
+    os.makedirs(models_dir, exist_ok=True)
+
+    # longest runs first, so that no core idles at the end
+    tests.sort(key=lambda t: (-t.timeout, t.sim != "verilator"))
     if args.coverage:
         with open(os.path.join(args.build, "coverage_tests.txt"), "w") as manifest:
             manifest.write("".join(t.name + "\n" for t in tests))
 
-    # models first, in the order of the lists, so no worker waits on another's build
-    if args.coverage:
-        models = {}
-        for test in tests:
+    # Models are built first. A coverage run waits for all of them, so that no
+    # worker waits on another's build; other runs start their simulations beside
+    # the builds.
+    models = {}
+    for test in tests:
+        if test.sim == "verilator":
             models.setdefault(model_key(test), test)
-        print(f"building {len(models)} models", flush=True)
+    if models:
+        print(f"building or reusing {len(models)} Verilator models", flush=True)
+    if models and args.coverage:
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            list(pool.map(lambda t: prebuild(t, args.build), models.values()))
+            list(pool.map(lambda t: prebuild(t, models_dir), models.values()))
 
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, t, args.build, args.coverage) for t in tests]
+        if not args.coverage:
+            for test in models.values():
+                pool.submit(prebuild, test, models_dir)
+        futures = [pool.submit(run_one, t, args.build, models_dir, args.coverage) for t in tests]
         for future in concurrent.futures.as_completed(futures):
             test, status, note, seconds, log_path = future.result()
             rel_log = os.path.relpath(log_path, ROOT)
