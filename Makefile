@@ -81,7 +81,7 @@ clean:
 # Two lanes run side by side: the simulations, and the checks with the mutants.
 # Each phase prints its wall time, and the summary follows.
 CI_TIMES := $(BUILD)/ci-times.txt
-CI_CHECKS := lint elab formal mutant-proofs mutants
+CI_CHECKS := lint elab formal mutant-proofs mutants garner-fault
 CI_TESTS := test-model test-sims coverage
 
 ci:
