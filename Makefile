@@ -64,6 +64,39 @@ elab:
 	  $(call ELAB_CMD,$(TOP),$(RTL_F),$$(for x in $$p; do printf -- '-G %s ' $$x; done)); \
 	done
 
+# four-step NTT block
+NTT_RTL_F := rtl/frs_ntt.f
+NTT_SVA_F := rtl/frs_ntt_sva.f
+NTT_TOP := frs_ntt_top
+
+NTT_CONFIGS := default layout small
+NTT_PARAMS_default := LOG_N_MAX=17 NUM_LANES=16
+NTT_PARAMS_layout := LOG_N_MAX=13 NUM_LANES=4
+NTT_PARAMS_small := LOG_N_MAX=12 NUM_LANES=8
+
+.PHONY: lint-ntt-verilator lint-ntt-slang elab-ntt
+
+lint: lint-ntt-verilator lint-ntt-slang
+
+elab: elab-ntt
+
+lint-ntt-verilator:
+	@set -e; $(foreach cfg,$(NTT_CONFIGS), \
+	  echo "lint (Verilator) ntt $(cfg): $(NTT_PARAMS_$(cfg))"; \
+	  verilator --lint-only -Wall -Irtl -f $(NTT_RTL_F) --top-module $(NTT_TOP) \
+	    $(addprefix -G,$(NTT_PARAMS_$(cfg)));)
+
+lint-ntt-slang:
+	@set -e; $(foreach cfg,$(NTT_CONFIGS), \
+	  echo "lint (slang) ntt $(cfg): $(NTT_PARAMS_$(cfg))"; \
+	  slang --quiet -Irtl -f $(NTT_RTL_F) -f $(NTT_SVA_F) --top $(NTT_TOP) \
+	    $(foreach p,$(NTT_PARAMS_$(cfg)),-G $(p));)
+
+elab-ntt:
+	@set -e; $(foreach cfg,$(NTT_CONFIGS), \
+	  echo "elab ntt $(cfg): $(NTT_PARAMS_$(cfg))"; \
+	  $(call ELAB_CMD,$(NTT_TOP),$(NTT_RTL_F),$(foreach p,$(NTT_PARAMS_$(cfg)),-G $(p)));)
+
 clean:
 	rm -rf $(BUILD)
 
