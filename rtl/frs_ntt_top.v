@@ -310,8 +310,7 @@ module frs_ntt_top #(
   );
 
   frs_ntt_setup #(
-      .LOG_N_MAX(LOG_N_MAX),
-      .NUM_LANES(NUM_LANES)
+      .LOG_N_MAX(LOG_N_MAX)
   ) u_setup (
       .clk            (clk),
       .rst_n          (rst_n),
