@@ -474,3 +474,96 @@ job before the completion of the previous one), the table index below the
 job's table size, the bank-conflict freedom of the lane buffer, the region
 ownership (no load into a region that has not been unloaded) and the
 corner-turn handshake.
+
+frs_ntt_regs
+------------
+
+The register port runs the Forsterite-CRT transaction sequence with four
+states: idle, write response, read decode and read response. The port is
+closed while ``rst_n`` is low and in the cycle it rises, because a flip-flop
+that follows ``rst_n`` gates the ready outputs. A write has its side effect
+(job push, completion pop, abort pulse or staging update) in the cycle of
+its handshake, and the response is registered in the same cycle. A read
+registers its word address, selects the value in the decode cycle and
+presents it one cycle later, so the data reflects the state two cycles after
+``arready``.
+
+SUBMIT is refused whenever the job queue holds 8 jobs, even in a cycle in
+which the sequencer takes the head. The four performance counters are plain
+32-bit incrementers enabled by ``run_busy``, the R and W beats at the
+``m_axi`` port and ``lane_busy``. ``irq`` is a flip-flop of IRQ_STATUS AND
+IRQ_ENABLE.
+
+frs_ntt_queue
+-------------
+
+The job queue and the completion queue are two ``frs_fifo`` instances of 8
+entries, with the descriptor and completion layouts of ``frs_ntt_defs.vh``.
+The head of each queue is read combinationally from the FIFO storage.
+
+frs_ntt_seq
+-----------
+
+The sequencer is one state machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Action
+   * - IDLE
+     - pops the head job when the queue is not empty and captures its
+       descriptor
+   * - VAL_SIZE
+     - logN, L and alignment checks, area sizes, batch counts of both passes
+   * - VAL_END_LO, VAL_END_HI
+     - area ends as 41-bit sums, low 20 bits first and the carry into the
+       high bits in the next cycle
+   * - VAL_CMP
+     - every area begin compared with every area end, in 21-bit and 20-bit
+       halves, and the ends compared with 2^40
+   * - VAL_DECIDE
+     - overlap of each pair, BAD_JOB or the check phase
+   * - SETUP, CHECK
+     - ``setup_start`` pulse, then wait for ``setup_done``
+   * - BATCH
+     - one batch command a handshake, limb, pass and index counters
+   * - BARRIER
+     - after the last pass-1 batch of a limb, waits for the pass barrier
+   * - FINISH
+     - after the last batch of the job, waits for every unit to be idle
+   * - STOP
+     - ``stop`` high until every unit is idle, then the completion
+   * - DONE
+     - the entry of an ended job waits for room in the completion queue
+
+A BAD_JOB completion is therefore written in the sixth cycle after the pop,
+with a cycle count of 7. The batch counters step through the indices of a
+pass and flip the pass on the last one. The limb bases of the source and
+destination are advanced by 8N on the last pass-2 batch, so the next limb's
+pass-1 commands follow without a wait. The barrier and drain conditions must
+hold in two consecutive cycles of the waiting state, which tolerates a unit
+whose idle output lags its last handshake by a cycle.
+
+The first error of a job is captured with its detail in the order R error
+(INPUT_RANGE or BUS_ERROR, reported by the read engine), B error, ABORT and a
+failed check phase. A failed check phase raises ``stop`` like any other
+error. An ABORT is matched against the queue head in the cycle of the pop
+and against the captured tag afterwards. It has no effect once the job has
+ended and only waits for a completion slot (DONE, or STOP after the units
+are idle and the error is known).
+
+The cycle count is loaded with 2 at the pop and incremented, saturating,
+every cycle of the job, so the entry holds the number of cycles from the
+pop to the completion write with both counted. This is the same number that
+PERF_CYCLES gains for the job.
+
+frs_ntt_top
+-----------
+
+The top instantiates the units and connects them by the interface tables
+above. A flip-flop that follows ``rst_n`` opens the memory port in the first
+cycle after reset is sampled high. Until then the valid and ready outputs on
+``m_axi`` are forced low, and the ready and valid inputs are hidden from the
+engines, so neither side sees a transfer. PERF_RD_BEATS and PERF_WR_BEATS
+count the R and W handshakes at the port.
