@@ -484,9 +484,8 @@ closed while ``rst_n`` is low and in the cycle it rises, because a flip-flop
 that follows ``rst_n`` gates the ready outputs. A write has its side effect
 (job push, completion pop, abort pulse or staging update) in the cycle of
 its handshake, and the response is registered in the same cycle. A read
-registers its word address, selects the value in the decode cycle and
-presents it one cycle later, so the data reflects the state two cycles after
-``arready``.
+registers its word address and selects the value in the decode cycle, the
+cycle after ``arready``, and presents it in the cycle after that.
 
 SUBMIT is refused whenever the job queue holds 8 jobs, even in a cycle in
 which the sequencer takes the head. The four performance counters are plain
