@@ -474,3 +474,82 @@ job before the completion of the previous one), the table index below the
 job's table size, the bank-conflict freedom of the lane buffer, the region
 ownership (no load into a region that has not been unloaded) and the
 corner-turn handshake.
+
+frs_ntt_dma_rd
+--------------
+
+The read engine has a single AR register shared by the two command sources.
+The parameter command is held in a splitter that cuts it into bursts of at
+most 16 beats, each ending at or before the next 4 KiB boundary, and it is
+served before segment commands. A segment command is accepted only in a cycle
+in which its burst enters the AR register, so ``rd_cmd_ready`` depends on
+``m_axi_arready`` within the cycle. One burst can be issued per cycle.
+
+The window is counted in beats, from the cycle a burst enters the AR register
+to the cycle its R beat is accepted. A burst is issued only while the count
+stays at or below 256 beats. Every burst pushes a tag (parameter flag, region,
+word, limb, phase and length) into a frs_fifo of 256/(NUM_LANES/4) entries,
+and the engine counts the beats of the head burst itself, so RLAST and RID are
+not used. ``m_axi_rready`` is high from the second cycle after reset.
+
+An R beat accepted in cycle t is handled as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - t
+     - ``q_limb`` is the limb of the head tag
+   * - t + 1
+     - beat captured, 18-bit halves of each word compared with ``q_value``
+   * - t + 2
+     - ``ld_valid`` or ``prm_valid`` with the beat
+   * - t + 3
+     - ``rd_err_valid`` if the beat failed
+
+A beat with a SLVERR or DECERR response is reported as BUS_ERROR with that
+response and is not range checked. A segment beat with any word that has a
+bit of 63:36 set or a value of at least q is reported as INPUT_RANGE. A
+parameter burst reports limb 0 and phase 0. Every failing beat gives its own
+pulse. A failing beat is still delivered to the core or setup, because the
+stop that follows discards whatever it started.
+
+While ``stop`` is high, the parameter splitter is cleared, both command
+readies are low, no burst enters the AR register (a burst already presented
+stays valid until accepted), and R beats are accepted and counted but not
+delivered or checked. ``rd_idle`` is high when no command is held, the AR
+register is empty, no beat is in flight and the beat pipeline is empty.
+
+frs_ntt_dma_wr
+--------------
+
+The write engine holds beats in a 64-beat frs_ram_1r1w buffer at every build,
+addressed by three pointers with a wrap bit: fill (next beat from the core),
+issue (end of the last segment sent on AW) and read (next beat for W).
+``wr_ready`` is high while the buffer has room. On ``wr_last`` the segment's
+address, limb and phase enter a frs_fifo of complete segments.
+
+A segment at the head of that FIFO enters the AW register when fewer than 128
+beats minus one segment await their B response. The issue pointer moves past
+the segment in the cycle ``m_axi_awvalid`` rises, and the W side reads the
+buffer from that cycle on, so the first W beat of a burst is presented one
+cycle after its AW. W beats go out back to back in AW order, and WLAST is
+taken from the read pointer, because every burst is exactly one segment. Beats
+awaiting B are counted from the AW register load to the B response, and a tag
+FIFO of 128/(NUM_LANES/4) entries holds the limb and phase of each burst for
+the error report. ``wr_err_valid`` follows a SLVERR or DECERR response by one
+cycle and is not gated by ``stop``.
+
+While ``stop`` is high, ``wr_ready`` is high and the beats taken are dropped,
+the fill pointer returns to the issue pointer, and the segment FIFO is emptied
+one entry a cycle, so segments without an AW, including a partly pushed one,
+are discarded. Bursts already on AW send their W beats and collect their
+responses. ``wr_idle`` is high when the buffer is empty, the segment FIFO is
+empty, no AW or W is presented and no burst awaits its response.
+
+The unit benches in ``dv/ntt/unit/dma`` run both engines against the memory
+model of Forsterite-CRT at each NUM_LANES. Their window tests check that the
+read engine reaches 256 beats in flight under a 400-cycle read latency and
+that the write engine reaches 128 beats awaiting B under a 200-cycle response
+latency.
