@@ -178,7 +178,7 @@ module frs_ntt_axi_chk (
       m_axi_arprot == 3'd0 && m_axi_araddr[4:0] == 5'd0)
   else begin
     fails++;
-    $error("axi: AR attributes %h len %0d", m_axi_araddr, m_axi_arlen);
+    $error("axi: AR attributes %h len %0d", $sampled(m_axi_araddr), $sampled(m_axi_arlen));
   end
 
   a_aw_form :
@@ -188,7 +188,7 @@ module frs_ntt_axi_chk (
       m_axi_awprot == 3'd0 && m_axi_awaddr[4:0] == 5'd0)
   else begin
     fails++;
-    $error("axi: AW attributes %h len %0d", m_axi_awaddr, m_axi_awlen);
+    $error("axi: AW attributes %h len %0d", $sampled(m_axi_awaddr), $sampled(m_axi_awlen));
   end
 
   a_ar_page :
@@ -197,7 +197,8 @@ module frs_ntt_axi_chk (
   ))
   else begin
     fails++;
-    $error("axi: read burst %h len %0d crosses 4 KiB", m_axi_araddr, m_axi_arlen);
+    $error("axi: read burst %h len %0d crosses 4 KiB", $sampled(m_axi_araddr), $sampled(
+                                                                                   m_axi_arlen));
   end
 
   a_aw_page :
@@ -206,7 +207,8 @@ module frs_ntt_axi_chk (
   ))
   else begin
     fails++;
-    $error("axi: write burst %h len %0d crosses 4 KiB", m_axi_awaddr, m_axi_awlen);
+    $error("axi: write burst %h len %0d crosses 4 KiB", $sampled(m_axi_awaddr), $sampled(
+                                                                                    m_axi_awlen));
   end
 
   a_wstrb :

@@ -217,7 +217,8 @@ module frs_ntt_dma_rd_chk #(
       (rd_cmd_phase == `FRS_NTT_PH_PASS1 || rd_cmd_phase == `FRS_NTT_PH_PASS2))
   else begin
     fails++;
-    $error("dma_rd: bad segment command at %h, phase %0d", rd_cmd_addr, rd_cmd_phase);
+    $error("dma_rd: bad segment command at %h, phase %0d", $sampled(rd_cmd_addr),
+           $sampled(rd_cmd_phase));
   end
 
   a_prm_shape :
@@ -226,7 +227,8 @@ module frs_ntt_dma_rd_chk #(
       prm_cmd_beats <= 6'd32)
   else begin
     fails++;
-    $error("dma_rd: bad parameter command, %0d beats at %h", prm_cmd_beats, prm_cmd_addr);
+    $error("dma_rd: bad parameter command, %0d beats at %h", $sampled(prm_cmd_beats),
+           $sampled(prm_cmd_addr));
   end
 
   // bursts: one segment each, parameter bursts of at most 16 beats
@@ -234,7 +236,7 @@ module frs_ntt_dma_rd_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> m_axi_arlen < 8'd16)
   else begin
     fails++;
-    $error("dma_rd: burst of %0d beats", m_axi_arlen + 1);
+    $error("dma_rd: burst of %0d beats", $sampled(m_axi_arlen + 1));
   end
 
   // window in beats, and the tag fifo against the port
@@ -242,7 +244,7 @@ module frs_ntt_dma_rd_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) int'(inflight_reg) <= WINDOW)
   else begin
     fails++;
-    $error("dma_rd: %0d beats in flight", inflight_reg);
+    $error("dma_rd: %0d beats in flight", $sampled(inflight_reg));
   end
 
   a_window_port :
@@ -250,14 +252,15 @@ module frs_ntt_dma_rd_chk #(
     int'(inflight_reg) == rd_beats + (ar_new ? int'(m_axi_arlen) + 1 : 0))
   else begin
     fails++;
-    $error("dma_rd: %0d beats in flight, %0d open on the port", inflight_reg, rd_beats);
+    $error("dma_rd: %0d beats in flight, %0d open on the port", $sampled(inflight_reg),
+           $sampled(rd_beats));
   end
 
   a_tag_level :
   assert property (@(posedge clk) disable iff (!rst_n) int'(tag_level) == rd_bursts + int'(ar_new))
   else begin
     fails++;
-    $error("dma_rd: %0d tags for %0d bursts open", tag_level, rd_bursts);
+    $error("dma_rd: %0d tags for %0d bursts open", $sampled(tag_level), $sampled(rd_bursts));
   end
 
   a_tag_over :
@@ -295,7 +298,8 @@ module frs_ntt_dma_rd_chk #(
     ld_valid == (pipe_valid[1] && !stop && !pipe_read[1].param))
   else begin
     fails++;
-    $error("dma_rd: ld_valid %0b, expected %0b", ld_valid, pipe_valid[1] && !pipe_read[1].param);
+    $error("dma_rd: ld_valid %0b, expected %0b", $sampled(ld_valid),
+           $sampled(pipe_valid[1] && !pipe_read[1].param));
   end
 
   a_ld_fields :
@@ -304,8 +308,9 @@ module frs_ntt_dma_rd_chk #(
       ld_beat == pipe_beat[1] && ld_data == pipe_data[1])
   else begin
     fails++;
-    $error("dma_rd: beat to region %0d word %0d beat %0d, expected %0d %0d %0d", ld_region,
-           ld_word, ld_beat, pipe_read[1].region, pipe_read[1].word, pipe_beat[1]);
+    $error("dma_rd: beat to region %0d word %0d beat %0d, expected %0d %0d %0d",
+           $sampled(ld_region), $sampled(ld_word), $sampled(ld_beat),
+           $sampled(pipe_read[1].region), $sampled(pipe_read[1].word), $sampled(pipe_beat[1]));
   end
 
   a_prm :
@@ -313,7 +318,7 @@ module frs_ntt_dma_rd_chk #(
     prm_valid == (pipe_valid[1] && !stop && pipe_read[1].param))
   else begin
     fails++;
-    $error("dma_rd: prm_valid %0b out of turn", prm_valid);
+    $error("dma_rd: prm_valid %0b out of turn", $sampled(prm_valid));
   end
 
   a_prm_data :
@@ -327,7 +332,7 @@ module frs_ntt_dma_rd_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) prm_left >= 0 && prm_left <= 32)
   else begin
     fails++;
-    $error("dma_rd: %0d parameter beats due", prm_left);
+    $error("dma_rd: %0d parameter beats due", $sampled(prm_left));
   end
 
   // errors: bus error first, then range, a cycle after the beat
@@ -335,7 +340,7 @@ module frs_ntt_dma_rd_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) rd_err_valid == (err_expect && !stop))
   else begin
     fails++;
-    $error("dma_rd: rd_err_valid %0b, expected %0b", rd_err_valid, err_expect);
+    $error("dma_rd: rd_err_valid %0b, expected %0b", $sampled(rd_err_valid), $sampled(err_expect));
   end
 
   a_err_fields :
@@ -345,8 +350,9 @@ module frs_ntt_dma_rd_chk #(
   else begin
     fails++;
     $error("dma_rd: error %0d resp %0d limb %0d phase %0d, expected %0d %0d %0d %0d",
-           rd_err_status, rd_err_resp, rd_err_limb, rd_err_phase, err_status_expect,
-           err_resp_expect, err_read.limb, err_read.phase);
+           $sampled(rd_err_status), $sampled(rd_err_resp), $sampled(rd_err_limb),
+           $sampled(rd_err_phase), $sampled(err_status_expect), $sampled(err_resp_expect),
+           $sampled(err_read.limb), $sampled(err_read.phase));
   end
 
   // stop: no new burst, no command, nothing delivered
@@ -378,7 +384,7 @@ module frs_ntt_dma_rd_chk #(
     rd_idle |-> !m_axi_arvalid && rd_bursts == 0 && tag_empty && !prm_busy_reg)
   else begin
     fails++;
-    $error("dma_rd: idle with %0d bursts outstanding", rd_bursts);
+    $error("dma_rd: idle with %0d bursts outstanding", $sampled(rd_bursts));
   end
 
   // reset

@@ -182,7 +182,7 @@ module frs_ntt_dma_wr_chk #(
       (wr_phase == `FRS_NTT_PH_PASS1 || wr_phase == `FRS_NTT_PH_PASS2))
   else begin
     fails++;
-    $error("dma_wr: bad segment at %h, phase %0d", wr_addr, wr_phase);
+    $error("dma_wr: bad segment at %h, phase %0d", $sampled(wr_addr), $sampled(wr_phase));
   end
 
   a_seg_len :
@@ -216,7 +216,7 @@ module frs_ntt_dma_wr_chk #(
     m_axi_wvalid |-> w_beats < aw_beats + (aw_new ? int'(m_axi_awlen) + 1 : 0))
   else begin
     fails++;
-    $error("dma_wr: W beat %0d ahead of its AW", w_beats);
+    $error("dma_wr: W beat %0d ahead of its AW", $sampled(w_beats));
   end
 
   a_w_data :
@@ -231,7 +231,7 @@ module frs_ntt_dma_wr_chk #(
     m_axi_wvalid |-> m_axi_wlast == ((w_beats % SEG_BEATS) == SEG_BEATS - 1))
   else begin
     fails++;
-    $error("dma_wr: WLAST on beat %0d", w_beats % SEG_BEATS);
+    $error("dma_wr: WLAST on beat %0d", $sampled(w_beats % SEG_BEATS));
   end
 
   // window in beats, and the fifos against the port
@@ -239,7 +239,7 @@ module frs_ntt_dma_wr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) int'(outstanding_reg) <= WINDOW)
   else begin
     fails++;
-    $error("dma_wr: %0d beats awaiting B", outstanding_reg);
+    $error("dma_wr: %0d beats awaiting B", $sampled(outstanding_reg));
   end
 
   a_window_port :
@@ -247,14 +247,15 @@ module frs_ntt_dma_wr_chk #(
     int'(outstanding_reg) == wr_beats + (aw_new ? int'(m_axi_awlen) + 1 : 0))
   else begin
     fails++;
-    $error("dma_wr: %0d beats counted, %0d open on the port", outstanding_reg, wr_beats);
+    $error("dma_wr: %0d beats counted, %0d open on the port", $sampled(outstanding_reg),
+           $sampled(wr_beats));
   end
 
   a_tag_level :
   assert property (@(posedge clk) disable iff (!rst_n) int'(tag_level) == wr_bursts + int'(aw_new))
   else begin
     fails++;
-    $error("dma_wr: %0d tags for %0d bursts open", tag_level, wr_bursts);
+    $error("dma_wr: %0d tags for %0d bursts open", $sampled(tag_level), $sampled(wr_bursts));
   end
 
   a_fifo_over :
@@ -278,7 +279,7 @@ module frs_ntt_dma_wr_chk #(
     !stop |-> int'(seg_level) == seg_q.size() - int'(aw_new))
   else begin
     fails++;
-    $error("dma_wr: %0d segments queued, %0d expected", seg_level, seg_q.size());
+    $error("dma_wr: %0d segments queued, %0d expected", $sampled(seg_level), seg_q.size());
   end
 
   a_pointers :
@@ -287,8 +288,8 @@ module frs_ntt_dma_wr_chk #(
       PTR_W'(issue_ptr_reg - read_ptr_reg) <= PTR_W'(fill_ptr_reg - read_ptr_reg))
   else begin
     fails++;
-    $error("dma_wr: buffer pointers fill %0d issue %0d read %0d", fill_ptr_reg, issue_ptr_reg,
-           read_ptr_reg);
+    $error("dma_wr: buffer pointers fill %0d issue %0d read %0d", $sampled(fill_ptr_reg),
+           $sampled(issue_ptr_reg), $sampled(read_ptr_reg));
   end
 
   a_bready :
@@ -303,7 +304,7 @@ module frs_ntt_dma_wr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) wr_err_valid == err_expect)
   else begin
     fails++;
-    $error("dma_wr: wr_err_valid %0b, expected %0b", wr_err_valid, err_expect);
+    $error("dma_wr: wr_err_valid %0b, expected %0b", $sampled(wr_err_valid), $sampled(err_expect));
   end
 
   a_err_fields :
@@ -312,8 +313,9 @@ module frs_ntt_dma_wr_chk #(
       wr_err_phase == err_segment.phase)
   else begin
     fails++;
-    $error("dma_wr: error resp %0d limb %0d phase %0d, expected %0d %0d %0d", wr_err_resp,
-           wr_err_limb, wr_err_phase, err_resp_expect, err_segment.limb, err_segment.phase);
+    $error("dma_wr: error resp %0d limb %0d phase %0d, expected %0d %0d %0d",
+           $sampled(wr_err_resp), $sampled(wr_err_limb), $sampled(wr_err_phase),
+           $sampled(err_resp_expect), $sampled(err_segment.limb), $sampled(err_segment.phase));
   end
 
   // stop: the core is never held, and no new burst
@@ -337,7 +339,7 @@ module frs_ntt_dma_wr_chk #(
     wr_idle |-> !m_axi_awvalid && !m_axi_wvalid && wr_bursts == 0 && fill_ptr_reg == read_ptr_reg)
   else begin
     fails++;
-    $error("dma_wr: idle with %0d bursts outstanding", wr_bursts);
+    $error("dma_wr: idle with %0d bursts outstanding", $sampled(wr_bursts));
   end
 
   // reset
