@@ -304,7 +304,11 @@ module frs_ntt_setup_check (
   );
 
   // psi to montgomery form, then log n squarings
-  wire mm_issue = (state_reg == S_RUN) && (rev_reg >= REV_CONVERT) && (rev_reg < rev_store);
+  // a limb that failed an earlier check is left out, because the multiplier needs an odd q
+  // above 2 and operands below q, and its order check is never reported
+  wire mm_slot_ok = active_reg[slot_reg] && (chk_slot_reg[slot_reg] == `FRS_NTT_CHK_NONE);
+  wire mm_issue = (state_reg == S_RUN) && (rev_reg >= REV_CONVERT) && (rev_reg < rev_store)
+      && mm_slot_ok;
   wire mm_first = (rev_reg == REV_CONVERT);
   wire mm_out_valid;
   wire [RW-1:0] mm_out_p;

@@ -390,6 +390,6 @@ module frs_ntt_setup_table #(
   assign tbl_ready     = ready_reg;
   assign tbl_ready_buf = ready_buf_reg;
 
-  assign idle          = (state_reg == S_IDLE);
+  assign idle          = (state_reg == S_IDLE) && !we_reg && !pending_reg && !ready_reg;
 
 endmodule
