@@ -534,29 +534,32 @@ module frs_ntt_core #(
   wire [4*RES_W-1:0] fac_out;
 
   frs_ntt_twiddle #(
-      .LOG_N_MAX(LOG_N_MAX),
-      .NUM_LANES(NUM_LANES)
+      .LOG_N_MAX(LOG_N_MAX)
   ) u_twiddle (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .log_n        (job_log_n_reg),
-      .tbl_we       (tbl_we),
-      .tbl_buf      (tbl_buf),
-      .tbl_kind     (tbl_kind),
-      .tbl_index    (tbl_index),
-      .tbl_data     (tbl_data),
-      .buf_q        (buf_q),
-      .buf_qinv     (buf_qinv),
-      .tw_req_valid (tw_req_valid),
-      .tw_req_buf   (tw_req_buf),
-      .tw_req_exp   (tw_req_exp),
-      .tw_out_valid (tw_out_valid),
-      .tw_out       (tw_out),
-      .fac_req_valid(fac_req_valid),
-      .fac_req_buf  (fac_req_buf),
-      .fac_req_exp  (fac_req_exp),
-      .fac_out_valid(fac_out_valid),
-      .fac_out      (fac_out)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .log_n          (job_log_n_reg),
+      .tbl_we         (tbl_we),
+      .tbl_buf        (tbl_buf),
+      .tbl_kind       (tbl_kind),
+      .tbl_index      (tbl_index),
+      .tbl_data       (tbl_data),
+      .tbl_ready      (tbl_ready),
+      .tbl_ready_buf  (tbl_ready_buf),
+      .tbl_release    (release_reg),
+      .tbl_release_buf(release_buf_reg),
+      .buf_q          (buf_q),
+      .buf_qinv       (buf_qinv),
+      .tw_req_valid   (tw_req_valid),
+      .tw_req_buf     (tw_req_buf),
+      .tw_req_exp     (tw_req_exp),
+      .tw_out_valid   (tw_out_valid),
+      .tw_out         (tw_out),
+      .fac_req_valid  (fac_req_valid),
+      .fac_req_buf    (fac_req_buf),
+      .fac_req_exp    (fac_req_exp),
+      .fac_out_valid  (fac_out_valid),
+      .fac_out        (fac_out)
   );
 
   // factors, corner turn and write segments
