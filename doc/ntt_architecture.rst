@@ -479,11 +479,12 @@ frs_ntt_dma_rd
 --------------
 
 The read engine has a single AR register shared by the two command sources.
-The parameter command is held in a splitter that cuts it into bursts of at
-most 16 beats, each ending at or before the next 4 KiB boundary, and it is
-served before segment commands. A segment command is accepted only in a cycle
-in which its burst enters the AR register, so ``rd_cmd_ready`` depends on
-``m_axi_arready`` within the cycle. One burst can be issued per cycle.
+Segment commands are taken into a two-entry queue whose ready depends on
+registers only, and move to the AR register in order. The parameter command
+is held in a splitter that cuts it into bursts of at most 16 beats, each
+ending at or before the next 4 KiB boundary. It issues once the segment queue
+is empty, and ``rd_cmd_ready`` is low while it is held, so bursts leave in
+the order their commands were taken. One burst can be issued per cycle.
 
 The window is counted in beats, from the cycle a burst enters the AR register
 to the cycle its R beat is accepted. A burst is issued only while the count
@@ -515,8 +516,8 @@ parameter burst reports limb 0 and phase 0. Every failing beat gives its own
 pulse. A failing beat is still delivered to the core or setup, because the
 stop that follows discards whatever it started.
 
-While ``stop`` is high, the parameter splitter is cleared, both command
-readies are low, no burst enters the AR register (a burst already presented
+While ``stop`` is high, the parameter splitter and the segment queue are
+cleared, both command readies are low, no burst enters the AR register (a burst already presented
 stays valid until accepted), and R beats are accepted and counted but not
 delivered or checked. ``rd_idle`` is high when no command is held, the AR
 register is empty, no beat is in flight and the beat pipeline is empty.

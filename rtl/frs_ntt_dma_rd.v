@@ -81,6 +81,7 @@ module frs_ntt_dma_rd #(
 
   // burst tags: kind, region, word, limb, phase, last beat
   localparam TAG_W = 1 + 2 + WORD_W + LIMB_W + PHASE_W + 4;
+  localparam CMD_W = AW - 5 + 2 + WORD_W + LIMB_W + PHASE_W;
   localparam TAG_DEPTH = WINDOW / SEG_BEATS;
   localparam TAG_CNT_W = $clog2(TAG_DEPTH) + 1;
 
@@ -91,6 +92,7 @@ module frs_ntt_dma_rd #(
   wire unused_rlast = m_axi_rlast;
   wire [3:0] unused_rid = m_axi_rid;
   wire [TAG_CNT_W-1:0] tag_level;
+  wire [1:0] cmd_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg run_reg;
@@ -159,21 +161,41 @@ module frs_ntt_dma_rd #(
   wire [OFFSET_W:0] split_offset_sum = {1'b0, prm_offset_reg} + {3'd0, split_len};
   wire [3:0] split_arlen = split_len[3:0] - 1'b1;
 
-  // issue: the parameter read goes first, then segments
-  wire ar_free = !arvalid_reg || m_axi_arready;
-  wire issue_open = run_reg && !stop && ar_free && !tag_full;
-  wire prm_issue = prm_busy_reg && issue_open && (inflight_reg <= PRM_LIMIT);
+  // segment commands wait in a two-entry queue, which keeps ARREADY out of rd_cmd_ready
+  wire cmd_full;
+  wire cmd_empty;
+  wire [CMD_W-1:0] cmd_head;
+  wire cmd_take = rd_cmd_valid && rd_cmd_ready;
+  wire prm_take = prm_cmd_valid && prm_cmd_ready;
 
-  assign rd_cmd_ready  = issue_open && !prm_busy_reg && (inflight_reg <= SEG_LIMIT);
+  assign rd_cmd_ready  = run_reg && !stop && !prm_busy_reg && !cmd_full;
   assign prm_cmd_ready = run_reg && !stop && !prm_busy_reg;
 
-  wire seg_issue = rd_cmd_valid && rd_cmd_ready;
-  wire prm_take = prm_cmd_valid && prm_cmd_ready;
+  // issue: queued segments first, then the parameter read, so bursts keep command order
+  wire ar_free = !arvalid_reg || m_axi_arready;
+  wire issue_open = run_reg && !stop && ar_free && !tag_full;
+  wire seg_issue = !cmd_empty && issue_open && (inflight_reg <= SEG_LIMIT);
+  wire prm_issue = prm_busy_reg && cmd_empty && issue_open && (inflight_reg <= PRM_LIMIT);
   wire ar_load = prm_issue || seg_issue;
+  wire cmd_pop = seg_issue || (stop && !cmd_empty);
 
-  wire [TAG_W-1:0] seg_tag = {
-    1'b0, rd_cmd_region, rd_cmd_word, rd_cmd_limb, rd_cmd_phase, SEG_ARLEN
-  };
+  frs_fifo #(
+      .WIDTH(CMD_W),
+      .DEPTH(2),
+      .CNT_W(2)
+  ) u_cmd_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (cmd_take),
+      .push_data({rd_cmd_addr[AW-1:5], rd_cmd_region, rd_cmd_word, rd_cmd_limb, rd_cmd_phase}),
+      .full     (cmd_full),
+      .pop      (cmd_pop),
+      .pop_data (cmd_head),
+      .empty    (cmd_empty),
+      .level    (cmd_level)
+  );
+
+  wire [TAG_W-1:0] seg_tag = {1'b0, cmd_head[CMD_W-AW+4:0], SEG_ARLEN};
   wire [TAG_W-1:0] prm_tag = {
     1'b1, 2'd0, {WORD_W{1'b0}}, {LIMB_W{1'b0}}, `FRS_NTT_PH_PARAM, split_arlen
   };
@@ -275,7 +297,7 @@ module frs_ntt_dma_rd #(
       araddr_reg <= {prm_page_reg, prm_offset_reg, 5'd0};
       arlen_reg  <= split_arlen;
     end else if (seg_issue) begin
-      araddr_reg <= {rd_cmd_addr[AW-1:5], 5'd0};
+      araddr_reg <= {cmd_head[CMD_W-1-:AW-5], 5'd0};
       arlen_reg  <= SEG_ARLEN;
     end
   end
@@ -360,7 +382,7 @@ module frs_ntt_dma_rd #(
   assign rd_err_limb = err_limb_reg;
   assign rd_err_phase = err_phase_reg;
 
-  assign rd_idle = !prm_busy_reg && !arvalid_reg && (inflight_reg == {WINDOW_W{1'b0}}) &&
+  assign rd_idle = !prm_busy_reg && cmd_empty && !arvalid_reg && (inflight_reg == {WINDOW_W{1'b0}}) &&
       !s1_valid_reg && !s2_valid_reg && !err_valid_reg;
 
   // axi constants
