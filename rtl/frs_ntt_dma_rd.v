@@ -84,6 +84,9 @@ module frs_ntt_dma_rd #(
   localparam CMD_W = AW - 5 + 2 + WORD_W + LIMB_W + PHASE_W;
   localparam TAG_DEPTH = WINDOW / SEG_BEATS;
   localparam TAG_CNT_W = $clog2(TAG_DEPTH) + 1;
+  localparam TAG_AW = $clog2(TAG_DEPTH);
+  localparam HEAD_W = LIMB_W + 4;
+  localparam SIDE_W = TAG_W - HEAD_W;
 
   // burst attributes are fixed, and bursts are tracked by their own beat count
   /* verilator lint_off UNUSEDSIGNAL */
@@ -121,12 +124,8 @@ module frs_ntt_dma_rd #(
   reg s1_valid_reg;
   reg [DW-1:0] s1_data_reg;
   reg [1:0] s1_resp_reg;
-  reg s1_param_reg;
-  reg [1:0] s1_region_reg;
-  reg [WORD_W-1:0] s1_word_reg;
   reg [1:0] s1_beat_reg;
   reg [LIMB_W-1:0] s1_limb_reg;
-  reg [PHASE_W-1:0] s1_phase_reg;
 
   reg s2_valid_reg;
   reg [DW-1:0] s2_data_reg;
@@ -150,7 +149,10 @@ module frs_ntt_dma_rd #(
 
   wire tag_full;
   wire tag_empty;
-  wire [TAG_W-1:0] tag_head;
+  wire [HEAD_W-1:0] tag_head;
+  wire [SIDE_W-1:0] side_data;
+  reg [TAG_AW-1:0] side_wr_ptr_reg;
+  reg [TAG_AW-1:0] side_rd_ptr_reg;
 
   // next parameter burst: up to 16 beats, never past the 4 KiB page
   wire [OFFSET_W:0] split_room = PAGE_BEATS - {1'b0, prm_offset_reg};
@@ -199,35 +201,76 @@ module frs_ntt_dma_rd #(
   wire [TAG_W-1:0] prm_tag = {
     1'b1, 2'd0, {WORD_W{1'b0}}, {LIMB_W{1'b0}}, `FRS_NTT_PH_PARAM, split_arlen
   };
-  wire [WINDOW_W-1:0] load_beats = prm_issue ? {{(WINDOW_W - LEN_W) {1'b0}}, split_len} :
-      SEG_BEATS_WIDE;
+  // a load while the splitter waits on an empty queue is always a parameter burst
+  wire [WINDOW_W-1:0] load_beats = (prm_busy_reg && cmd_empty) ?
+      {{(WINDOW_W - LEN_W) {1'b0}}, split_len} : SEG_BEATS_WIDE;
+
+  // the sums are formed ahead of ARREADY and RVALID, which only select one
+  wire [WINDOW_W-1:0] inflight_load = inflight_reg + load_beats;
+  wire [WINDOW_W-1:0] inflight_load_less = inflight_reg + load_beats - 1'b1;
+  wire [WINDOW_W-1:0] inflight_less = inflight_reg - 1'b1;
+  wire [1:0] inflight_step = {ar_load, r_take};
 
   // r channel
   wire r_take = m_axi_rvalid && run_reg && !tag_empty;
-  wire head_param = tag_head[TAG_W-1];
-  wire [1:0] head_region = tag_head[TAG_W-2-:2];
-  wire [WORD_W-1:0] head_word = tag_head[TAG_W-4-:WORD_W];
-  wire [LIMB_W-1:0] head_limb = tag_head[4+PHASE_W+:LIMB_W];
-  wire [PHASE_W-1:0] head_phase = tag_head[4+:PHASE_W];
+  wire [LIMB_W-1:0] head_limb = tag_head[HEAD_W-1:4];
   wire [3:0] head_arlen = tag_head[3:0];
   wire head_done = (r_beat_reg == head_arlen);
   wire tag_pop = r_take && head_done;
 
+  // burst tags: limb and length are needed in the cycle of the beat and sit in
+  // a fifo; the rest is read from a ring a cycle later, which keeps the fifo of
+  // a 4-lane build under the flop-array limit of synthesis
+  wire [TAG_W-1:0] issue_tag = prm_issue ? prm_tag : seg_tag;
+
   frs_fifo #(
-      .WIDTH(TAG_W),
+      .WIDTH(HEAD_W),
       .DEPTH(TAG_DEPTH),
       .CNT_W(TAG_CNT_W)
   ) u_tag_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (ar_load),
-      .push_data(prm_issue ? prm_tag : seg_tag),
+      .push_data({issue_tag[4+PHASE_W+:LIMB_W], issue_tag[3:0]}),
       .full     (tag_full),
       .pop      (tag_pop),
       .pop_data (tag_head),
       .empty    (tag_empty),
       .level    (tag_level)
   );
+
+  frs_ram_1r1w #(
+      .WIDTH (SIDE_W),
+      .DEPTH (TAG_DEPTH),
+      .ADDR_W(TAG_AW)
+  ) u_tag_side (
+      .clk    (clk),
+      .wr_en  (ar_load),
+      .wr_addr(side_wr_ptr_reg),
+      .wr_data({issue_tag[TAG_W-1-:3+WORD_W], issue_tag[4+:PHASE_W]}),
+      .rd_en  (r_take),
+      .rd_addr(side_rd_ptr_reg),
+      .rd_data(side_data)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      side_wr_ptr_reg <= {TAG_AW{1'b0}};
+      side_rd_ptr_reg <= {TAG_AW{1'b0}};
+    end else begin
+      if (ar_load) begin
+        side_wr_ptr_reg <= side_wr_ptr_reg + 1'b1;
+      end
+      if (tag_pop) begin
+        side_rd_ptr_reg <= side_rd_ptr_reg + 1'b1;
+      end
+    end
+  end
+
+  wire s1_param = side_data[SIDE_W-1];
+  wire [1:0] s1_region = side_data[SIDE_W-2-:2];
+  wire [WORD_W-1:0] s1_word = side_data[PHASE_W+:WORD_W];
+  wire [PHASE_W-1:0] s1_phase = side_data[PHASE_W-1:0];
 
   // parameter splitter
   always @(*) begin
@@ -270,13 +313,12 @@ module frs_ntt_dma_rd #(
       arvalid_next = 1'b0;
     end
 
-    inflight_next = inflight_reg;
-    if (ar_load) begin
-      inflight_next = inflight_next + load_beats;
-    end
-    if (r_take) begin
-      inflight_next = inflight_next - 1'b1;
-    end
+    case (inflight_step)
+      2'b11:   inflight_next = inflight_load_less;
+      2'b10:   inflight_next = inflight_load;
+      2'b01:   inflight_next = inflight_less;
+      default: inflight_next = inflight_reg;
+    endcase
   end
 
   always @(posedge clk) begin
@@ -312,14 +354,10 @@ module frs_ntt_dma_rd #(
       s1_valid_reg <= r_take && !stop;
     end
     if (r_take) begin
-      s1_data_reg   <= m_axi_rdata;
-      s1_resp_reg   <= m_axi_rresp;
-      s1_param_reg  <= head_param;
-      s1_region_reg <= head_region;
-      s1_word_reg   <= head_word;
-      s1_beat_reg   <= r_beat_reg[1:0];
-      s1_limb_reg   <= head_limb;
-      s1_phase_reg  <= head_phase;
+      s1_data_reg <= m_axi_rdata;
+      s1_resp_reg <= m_axi_rresp;
+      s1_beat_reg <= r_beat_reg[1:0];
+      s1_limb_reg <= head_limb;
     end
   end
 
@@ -339,12 +377,12 @@ module frs_ntt_dma_rd #(
     end
     s2_data_reg   <= s1_data_reg;
     s2_resp_reg   <= s1_resp_reg;
-    s2_param_reg  <= s1_param_reg;
-    s2_region_reg <= s1_region_reg;
-    s2_word_reg   <= s1_word_reg;
+    s2_param_reg  <= s1_param;
+    s2_region_reg <= s1_region;
+    s2_word_reg   <= s1_word;
     s2_beat_reg   <= s1_beat_reg;
     s2_limb_reg   <= s1_limb_reg;
-    s2_phase_reg  <= s1_phase_reg;
+    s2_phase_reg  <= s1_phase;
   end
 
   // error report; a beat with an error response is not range checked
