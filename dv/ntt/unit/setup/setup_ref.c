@@ -25,6 +25,7 @@ enum {
     F_PSI_MINUS_ONE,
     F_COMPOSITE,
     F_EVEN_BAD_PSI,
+    F_Q_HALF_MOD,
     F_KINDS
 };
 
@@ -210,6 +211,9 @@ int sref_fault(int fault, int limb)
     case F_EVEN_BAD_PSI:
         *q += 1;
         *psi = 0;
+        break;
+    case F_Q_HALF_MOD:
+        *q += n;
         break;
     default:
         break;

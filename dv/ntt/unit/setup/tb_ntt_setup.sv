@@ -15,7 +15,7 @@ module tb_ntt_setup;
   localparam int F_Q_BIG = 1;
   localparam int F_PSI_MINUS_ONE = 10;
   localparam int F_COMPOSITE = 11;
-  localparam int F_EVEN_BAD_PSI = 12;
+  localparam int F_Q_HALF_MOD = 13;
 
   import "DPI-C" function int sref_job(
     input int seed,
@@ -470,7 +470,7 @@ module tb_ntt_setup;
         run_job(logn, limbs, 1 - inverse, F_NONE, 0);
       end
       "fail": begin
-        for (fault = F_Q_BIG; fault <= F_EVEN_BAD_PSI; fault++) begin
+        for (fault = F_Q_BIG; fault <= F_Q_HALF_MOD; fault++) begin
           if (fault == F_COMPOSITE) continue;
           run_job(logn, limbs, inverse, fault, 0);
           run_job(logn, limbs, inverse, fault, limbs - 1);
