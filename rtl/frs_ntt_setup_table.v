@@ -38,8 +38,9 @@ module frs_ntt_setup_table #(
   localparam LOOP_DEPTH = SLOTS - `FRS_MONT_LAT;
   localparam SEED_PASSES = 4;
   localparam H_MAX = (LOG_N_MAX + 2) / 2;
-  localparam POWERS = H_MAX + SEED_PASSES + 1;
-  localparam POW_W = 4;
+  // the power array covers every index of power_sel, so no read can pass its end
+  localparam POW_W = $clog2(H_MAX + SEED_PASSES + 1);
+  localparam POWERS = 1 << POW_W;
   localparam COUNT_W = IDX_W + 2;
   localparam TAG_W = 2 + 2 + IDX_W;
 
