@@ -202,16 +202,14 @@ module frs_ntt_core_chk #(
     end
   end
 
-  logic [`FRS_NTT_LOGN_W-1:0] batch_len_log;
-
-  always_ff @(posedge clk) begin
-    if (xf_start) batch_len_log <= xf_len_log;
-  end
-
+  // the transform still holds the fields of the previous batch when the next one starts
   a_issue_count :
   assert property (@(posedge clk) disable iff (!rst_n || stop)
-    (xf_start && issued != 0) |-> issued == int'(batch_len_log) << (int'(batch_len_log) - 1))
-  else $error("%m: %0d butterflies in a batch of length 2^%0d", issued, batch_len_log);
+    (xf_start && issued != 0) |-> issued == int'(xf_len_log) << (int'(xf_len_log) - 1))
+  else
+    $error(
+        "%m: %0d butterflies in a batch of length 2^%0d", $sampled(issued), $sampled(xf_len_log)
+    );
 
   // buffer readiness as setup and the core report it
   logic [1:0] ready;
