@@ -205,12 +205,6 @@ module frs_ntt_dma_rd #(
   wire [WINDOW_W-1:0] load_beats = (prm_busy_reg && cmd_empty) ?
       {{(WINDOW_W - LEN_W) {1'b0}}, split_len} : SEG_BEATS_WIDE;
 
-  // the sums are formed ahead of ARREADY and RVALID, which only select one
-  wire [WINDOW_W-1:0] inflight_load = inflight_reg + load_beats;
-  wire [WINDOW_W-1:0] inflight_load_less = inflight_reg + load_beats - 1'b1;
-  wire [WINDOW_W-1:0] inflight_less = inflight_reg - 1'b1;
-  wire [1:0] inflight_step = {ar_load, r_take};
-
   // r channel
   wire r_take = m_axi_rvalid && run_reg && !tag_empty;
   wire [LIMB_W-1:0] head_limb = tag_head[HEAD_W-1:4];
@@ -304,7 +298,13 @@ module frs_ntt_dma_rd #(
     prm_left_reg   <= prm_left_next;
   end
 
-  // read address channel and beats in flight
+  // read address channel and beats in flight; the sums are formed ahead of
+  // ARREADY and RVALID, which only select one
+  wire [WINDOW_W-1:0] inflight_load = inflight_reg + load_beats;
+  wire [WINDOW_W-1:0] inflight_load_less = inflight_reg + load_beats - 1'b1;
+  wire [WINDOW_W-1:0] inflight_less = inflight_reg - 1'b1;
+  wire [1:0] inflight_step = {ar_load, r_take};
+
   always @(*) begin
     arvalid_next = arvalid_reg;
     if (ar_load) begin
