@@ -488,10 +488,13 @@ the order their commands were taken. One burst can be issued per cycle.
 
 The window is counted in beats, from the cycle a burst enters the AR register
 to the cycle its R beat is accepted. A burst is issued only while the count
-stays at or below 256 beats. Every burst pushes a tag (parameter flag, region,
-word, limb, phase and length) into a frs_fifo of 256/(NUM_LANES/4) entries,
-and the engine counts the beats of the head burst itself, so RLAST and RID are
-not used. ``m_axi_rready`` is high from the second cycle after reset.
+stays at or below 256 beats. Every burst leaves a tag of 256/(NUM_LANES/4)
+entries deep storage. Its limb and length, which are needed in the cycle of
+the beat, go into a frs_fifo. Its parameter flag, region, word and phase go
+into a ring in frs_ram_1r1w that is read with the beat, because the whole tag
+in flip-flops would exceed the synthesis limit of 4,096 bits for a flop array
+at 4 lanes. The engine counts the beats of the head burst itself, so RLAST and
+RID are not used. ``m_axi_rready`` is high from the second cycle after reset.
 
 An R beat accepted in cycle t is handled as follows:
 
