@@ -488,8 +488,8 @@ the order their commands were taken. One burst can be issued per cycle.
 
 The window is counted in beats, from the cycle a burst enters the AR register
 to the cycle its R beat is accepted. A burst is issued only while the count
-stays at or below 256 beats. Every burst leaves a tag of 256/(NUM_LANES/4)
-entries deep storage. Its limb and length, which are needed in the cycle of
+stays at or below 256 beats. A tag is kept for each of up to
+256/(NUM_LANES/4) bursts in flight. Its limb and length, which are needed in the cycle of
 the beat, go into a frs_fifo. Its parameter flag, region, word and phase go
 into a ring in frs_ram_1r1w that is read with the beat, because the whole tag
 in flip-flops would exceed the synthesis limit of 4,096 bits for a flop array
