@@ -73,7 +73,9 @@ module frs_ntt_setup #(
   wire check_fail;
   wire check_idle;
 
-  frs_ntt_setup_check u_check (
+  frs_ntt_setup_check #(
+      .LOG_N_MAX(LOG_N_MAX)
+  ) u_check (
       .clk          (clk),
       .rst_n        (rst_n),
       .start        (setup_start),
@@ -106,9 +108,7 @@ module frs_ntt_setup #(
   // table builds
   wire table_idle;
 
-  frs_ntt_setup_table #(
-      .LOG_N_MAX(LOG_N_MAX)
-  ) u_table (
+  frs_ntt_setup_table u_table (
       .clk            (clk),
       .rst_n          (rst_n),
       .start          (check_done && !check_fail && !stop),

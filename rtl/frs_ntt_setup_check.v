@@ -1,7 +1,9 @@
 `include "frs_defs.vh"
 `include "frs_ntt_defs.vh"
 
-module frs_ntt_setup_check (
+module frs_ntt_setup_check #(
+    parameter LOG_N_MAX = 17
+) (
     input                         clk,
     input                         rst_n,
     input                         start,
@@ -34,6 +36,8 @@ module frs_ntt_setup_check (
   localparam RW = `FRS_NTT_RES_W;
   localparam LIMB_W = `FRS_NTT_LIMB_W;
   localparam CHK_W = `FRS_NTT_CHECK_W;
+  // 2N - 1 as a mask, enough for every log n up to LOG_N_MAX
+  localparam MASK_W = LOG_N_MAX + 1;
   localparam LIMBS = `FRS_NTT_L_MAX;
   localparam SLOTS = 16;
   localparam SLOT_W = 4;
@@ -65,7 +69,7 @@ module frs_ntt_setup_check (
   reg [4:0] rev_reg;
   reg [SLOT_W-1:0] slot_reg;
   reg [6:0] r_step_reg;
-  reg [RW-1:0] mod_mask_reg;
+  reg [MASK_W-1:0] mod_mask_reg;
   reg done_reg;
   reg fail_reg;
   reg [LIMB_W-1:0] fail_limb_reg;
@@ -116,7 +120,7 @@ module frs_ntt_setup_check (
   // first failing range, parity or modulus check of a limb
   function [CHK_W-1:0] first_check;
     input [ENTRY_W-1:0] entry;
-    input [RW-1:0] mask;
+    input [MASK_W-1:0] mask;
     reg [RW-1:0] q;
     reg [RW-1:0] psi;
     begin
@@ -126,7 +130,7 @@ module frs_ntt_setup_check (
         first_check = `FRS_NTT_CHK_Q_RANGE;
       end else if (!q[0]) begin
         first_check = `FRS_NTT_CHK_Q_EVEN;
-      end else if ((q & mask) != 36'd1) begin
+      end else if ((q[MASK_W-1:0] & mask) != {{(MASK_W - 1) {1'b0}}, 1'b1}) begin
         first_check = `FRS_NTT_CHK_Q_MOD;
       end else if (entry[2*RW+1] || (psi <= 36'd1) || (psi >= q)) begin
         first_check = `FRS_NTT_CHK_PSI_RANGE;
@@ -241,7 +245,7 @@ module frs_ntt_setup_check (
 
   always @(posedge clk) begin
     if (start) begin
-      mod_mask_reg <= ({{(RW - 1) {1'b0}}, 1'b1} << (log_n + 5'd1)) - 36'd1;
+      mod_mask_reg <= ({{(MASK_W - 1) {1'b0}}, 1'b1} << (log_n + 5'd1)) - 1'b1;
     end
   end
 

@@ -1,9 +1,7 @@
 `include "frs_defs.vh"
 `include "frs_ntt_defs.vh"
 
-module frs_ntt_setup_table #(
-    parameter LOG_N_MAX = 17
-) (
+module frs_ntt_setup_table (
     input                           clk,
     input                           rst_n,
     input                           start,
@@ -36,13 +34,11 @@ module frs_ntt_setup_table #(
   localparam SLOTS = 16;
   localparam SLOT_W = 4;
   localparam LOOP_DEPTH = SLOTS - `FRS_MONT_LAT;
-  localparam SEED_PASSES = 4;
-  localparam H_MAX = (LOG_N_MAX + 2) / 2;
-  // the power array covers every index of power_sel, so no read can pass its end
-  localparam POW_W = $clog2(H_MAX + SEED_PASSES + 1);
-  localparam POWERS = 1 << POW_W;
-  localparam COUNT_W = IDX_W + 2;
-  localparam TAG_W = 2 + 2 + IDX_W;
+  localparam COUNT_W = IDX_W + 1;
+  localparam TAG_W = 1 + 2 + IDX_W;
+  localparam FILE_W = 6;
+  localparam FILE_SIZE = 1 << FILE_W;
+  localparam STEP_W = 7;
 
   localparam [2:0] S_IDLE = 3'd0;
   localparam [2:0] S_WAIT = 3'd1;
@@ -56,140 +52,180 @@ module frs_ntt_setup_table #(
   localparam [1:0] RUN_HI_TW = 2'd1;
   localparam [1:0] RUN_HI_FAC = 2'd2;
 
-  // tags of the side multiplier
-  localparam [1:0] SIDE_POWER = 2'd0;
-  localparam [1:0] SIDE_ONE = 2'd1;
-  localparam [1:0] SIDE_NINV = 2'd2;
+  // value file of the side multiplier
+  localparam [FILE_W-1:0] F_ONE = 6'd0;
+  localparam [FILE_W-1:0] F_NINV_MONT = 6'd1;
+  localparam [FILE_W-1:0] F_R2 = 6'd2;
+  localparam [FILE_W-1:0] F_NINV = 6'd3;
+  localparam [FILE_W-1:0] F_UNIT = 6'd4;
+  localparam [FILE_W-1:0] F_POWER = 6'd16;
+  localparam [FILE_W-1:0] F_SEED_LO = 6'd32;
+  localparam [FILE_W-1:0] F_SEED_HI = 6'd48;
 
-  reg [2:0] state_reg;
-  reg [2:0] state_next;
-  reg [LIMB_W-1:0] limb_reg;
-  reg [1:0] free_reg;
-  reg [1:0] prep_reg;
-  reg [1:0] run_reg;
-  reg [COUNT_W-1:0] count_reg;
-  reg pending_reg;
-  reg ready_reg;
-  reg ready_buf_reg;
-  reg write_buf_reg;
+  // program steps
+  localparam [STEP_W-1:0] P_BLOCK_LO = 7'd2;
+  localparam [STEP_W-1:0] P_BLOCK_LEN = 7'd20;
+  localparam [STEP_W-1:0] P_FAC_LEN = 7'd16;
+
+  reg  [          2:0] state_reg;
+  reg  [          2:0] state_next;
+  reg  [   LIMB_W-1:0] limb_reg;
+  reg  [          1:0] free_reg;
+  reg                  prep_reg;
+  reg  [          1:0] run_reg;
+  reg  [  COUNT_W-1:0] count_reg;
+  reg                  pending_reg;
+  reg                  ready_reg;
+  reg                  ready_buf_reg;
+  reg                  write_buf_reg;
 
   // table sizes
-  wire [4:0] h = (log_n + 5'd2) >> 1;
-  wire [4:0] h_hi = log_n + 5'd1 - h;
-  wire [COUNT_W-1:0] lo_size = {{(COUNT_W - 1) {1'b0}}, 1'b1} << h;
-  wire [COUNT_W-1:0] hi_size = {{(COUNT_W - 1) {1'b0}}, 1'b1} << h_hi;
-  wire [COUNT_W-1:0] run_size = (run_reg == RUN_LO) ? lo_size : hi_size;
-  wire [COUNT_W-1:0] run_last = run_size + (SEED_PASSES - 1) * SLOTS - 1;
+  wire [          4:0] h = (log_n + 5'd2) >> 1;
+  wire [          4:0] h_hi = log_n + 5'd1 - h;
+  wire [  COUNT_W-1:0] lo_size = {{(COUNT_W - 1) {1'b0}}, 1'b1} << h;
+  wire [  COUNT_W-1:0] hi_size = {{(COUNT_W - 1) {1'b0}}, 1'b1} << h_hi;
+  wire [  COUNT_W-1:0] run_size = (run_reg == RUN_LO) ? lo_size : hi_size;
+  wire [  COUNT_W-1:0] run_last = run_size - 1'b1;
 
-  // limb constants
-  reg [RW-1:0] q_reg;
-  reg [RW-1:0] qinv_reg;
-  reg [RW-1:0] r2_reg;
-  reg [RW-1:0] psi_reg;
-  reg [RW-1:0] ninv_reg;
-  reg [RW-1:0] one_reg;
-  reg [RW-1:0] ninv_mont_reg;
-  reg one_ok_reg;
-  reg ninv_ok_reg;
-  reg [RW-1:0] power_reg[0:POWERS-1];
-  reg [POW_W-1:0] power_top_reg;
+  wire                 buf_sel = limb_reg[0];
+  wire                 last_limb = ({1'b0, limb_reg} + 7'd1 == num_limbs);
 
-  wire buf_sel = limb_reg[0];
-  wire last_limb = ({1'b0, limb_reg} + 7'd1 == num_limbs);
+  // limb constants and derived values
+  reg  [       RW-1:0] q_reg;
+  reg  [       RW-1:0] qinv_reg;
+  reg  [       RW-1:0] file_reg                                           [0:FILE_SIZE-1];
+  reg  [FILE_SIZE-1:0] file_ok_reg;
 
-  // side multiplier: R mod q, N^-1 R mod q and the squarings psi^(2^k) R mod q
-  wire [POW_W-1:0] power_last = h[POW_W-1:0] + SEED_PASSES;
-  wire side_out_valid;
-  wire [RW-1:0] side_out_p;
-  wire [2+POW_W-1:0] side_out_tag;
-  wire                   side_chain = side_out_valid && (side_out_tag[POW_W+1:POW_W] == SIDE_POWER)
-                                    && (side_out_tag[POW_W-1:0] != power_last)
-                                    && (state_reg != S_IDLE);
+  // side multiplier program, issued in order as its operands become valid:
+  // R mod q, N^-1 R mod q, the squarings psi^(2^k) R mod q, the sixteen seeds
+  // base^j R mod q of the LO and HI tables, and the HI_FAC seeds
+  // every HI_FAC seed overwrites a LO seed, so those wait until the LO run has read its seeds
+  function [3*FILE_W-1:0] block_op;
+    input [4:0] index;
+    input [FILE_W-1:0] base;
+    input [FILE_W-1:0] seeds;
+    reg [FILE_W-1:0] p0;
+    reg [FILE_W-1:0] p1;
+    reg [FILE_W-1:0] p2;
+    reg [FILE_W-1:0] p3;
+    begin
+      p0 = F_POWER + base;
+      p1 = p0 + 1'b1;
+      p2 = p0 + 6'd2;
+      p3 = p0 + 6'd3;
+      case (index)
+        5'd0: block_op = {p1, p0, p0};
+        5'd1: block_op = {seeds + 6'd1, p0, F_ONE};
+        5'd2: block_op = {seeds, F_ONE, F_ONE};
+        5'd3: block_op = {p2, p1, p1};
+        5'd4: block_op = {seeds + 6'd2, p1, F_ONE};
+        5'd5: block_op = {seeds + 6'd3, p1, p0};
+        5'd6: block_op = {p3, p2, p2};
+        5'd7: block_op = {seeds + 6'd4, p2, F_ONE};
+        5'd8: block_op = {seeds + 6'd5, p2, p0};
+        5'd9: block_op = {seeds + 6'd6, p2, p1};
+        5'd10: block_op = {seeds + 6'd7, p2, seeds + 6'd3};
+        5'd11: block_op = {p0 + 6'd4, p3, p3};
+        5'd12: block_op = {seeds + 6'd8, p3, F_ONE};
+        5'd13: block_op = {seeds + 6'd9, p3, p0};
+        5'd14: block_op = {seeds + 6'd10, p3, p1};
+        5'd15: block_op = {seeds + 6'd11, p3, seeds + 6'd3};
+        5'd16: block_op = {seeds + 6'd12, p3, p2};
+        5'd17: block_op = {seeds + 6'd13, p3, seeds + 6'd5};
+        5'd18: block_op = {seeds + 6'd14, p3, seeds + 6'd6};
+        default: block_op = {seeds + 6'd15, p3, seeds + 6'd7};
+      endcase
+    end
+  endfunction
 
-  reg side_valid;
-  reg [RW-1:0] side_a;
-  reg [RW-1:0] side_b;
-  reg [2+POW_W-1:0] side_tag;
+  reg  [STEP_W-1:0] step_reg;
+  reg  [FILE_W-1:0] op_dst;
+  reg  [FILE_W-1:0] op_a;
+  reg  [FILE_W-1:0] op_b;
+  reg               op_valid;
+  reg               op_fac;
+
+  wire [STEP_W-1:0] h_step = {2'b00, h};
+  wire [STEP_W-1:0] p_chain = P_BLOCK_LO + P_BLOCK_LEN;
+  wire [STEP_W-1:0] p_block_hi = p_chain + h_step - 7'd4;
+  wire [STEP_W-1:0] p_fac = p_block_hi + P_BLOCK_LEN;
+  wire [STEP_W-1:0] p_end = p_fac + P_FAC_LEN;
+  wire [FILE_W-1:0] h_file = {1'b0, h};
+  wire [FILE_W-1:0] factor = inverse ? F_NINV_MONT : F_ONE;
+  wire [       3:0] fac_index = step_reg[3:0] - p_fac[3:0];
 
   always @(*) begin
-    side_valid = 1'b0;
-    side_a     = side_out_p;
-    side_b     = side_out_p;
-    side_tag   = {SIDE_POWER, side_out_tag[POW_W-1:0] + 1'b1};
-    if (state_reg == S_PREP) begin
-      side_valid = 1'b1;
-      case (prep_reg)
-        2'd0: begin
-          side_a   = r2_reg;
-          side_b   = {{(RW - 1) {1'b0}}, 1'b1};
-          side_tag = {SIDE_ONE, {POW_W{1'b0}}};
-        end
-        2'd1: begin
-          side_a   = ninv_reg;
-          side_b   = r2_reg;
-          side_tag = {SIDE_NINV, {POW_W{1'b0}}};
-        end
-        default: begin
-          side_a   = psi_reg;
-          side_b   = psi_reg;
-          side_tag = {SIDE_POWER, {{(POW_W - 1) {1'b0}}, 1'b1}};
-        end
-      endcase
-    end else if (side_chain) begin
-      side_valid = 1'b1;
+    op_valid = (step_reg != p_end);
+    op_fac   = 1'b0;
+    op_dst   = F_ONE;
+    op_a     = F_R2;
+    op_b     = F_UNIT;
+    if (step_reg == 7'd1) begin
+      op_dst = F_NINV_MONT;
+      op_a   = F_NINV;
+      op_b   = F_R2;
+    end else if ((step_reg >= P_BLOCK_LO) && (step_reg < p_chain)) begin
+      {op_dst, op_a, op_b} = block_op(step_reg[4:0] - 5'd2, {FILE_W{1'b0}}, F_SEED_LO);
+    end else if ((step_reg >= p_chain) && (step_reg < p_block_hi)) begin
+      op_dst = F_POWER + step_reg[FILE_W-1:0] - p_chain[FILE_W-1:0] + 6'd5;
+      op_a   = op_dst - 1'b1;
+      op_b   = op_dst - 1'b1;
+    end else if ((step_reg >= p_block_hi) && (step_reg < p_fac)) begin
+      {op_dst, op_a, op_b} = block_op(step_reg[4:0] - p_block_hi[4:0], h_file, F_SEED_HI);
+    end else if (step_reg >= p_fac) begin
+      op_fac = 1'b1;
+      op_dst = F_SEED_LO + {2'b00, fac_index};
+      op_a   = F_SEED_HI + {2'b00, fac_index};
+      op_b   = factor;
     end
   end
 
+  // the LO run reads its seeds in its first sixteen issues
+  wire lo_seeds_read = (run_reg != RUN_LO) || (count_reg >= SLOTS);
+  wire program_on = (state_reg == S_PREP) || (state_reg == S_RUN) || (state_reg == S_FLUSH);
+  wire        side_issue = program_on && op_valid && file_ok_reg[op_a] && file_ok_reg[op_b]
+      && (!op_fac || lo_seeds_read);
+  wire side_out_valid;
+  wire [RW-1:0] side_out_p;
+  wire [FILE_W-1:0] side_out_tag;
+
   frs_mont_mul #(
       .A_W  (RW),
-      .TAG_W(2 + POW_W)
+      .TAG_W(FILE_W)
   ) u_side (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (side_valid),
-      .in_a     (side_a),
-      .in_b     (side_b),
+      .in_valid (side_issue),
+      .in_a     (file_reg[op_a]),
+      .in_b     (file_reg[op_b]),
       .in_q     (q_reg),
       .in_qinv  (qinv_reg),
-      .in_tag   (side_tag),
+      .in_tag   (op_dst),
       .out_valid(side_out_valid),
       .out_p    (side_out_p),
       .out_tag  (side_out_tag)
   );
 
   // chain multiplier: sixteen chains, each one slot of a loop of sixteen cycles
-  // passes 0 to 3 raise chain c to base^c, every later pass multiplies by base^16
-  wire [POW_W-1:0] run_base = (run_reg == RUN_LO) ? {POW_W{1'b0}} : h[POW_W-1:0];
-  wire run_go = one_ok_reg && ninv_ok_reg && (power_top_reg >= run_base + SEED_PASSES);
+  // the first pass of a run passes the seeds through, every later pass multiplies by base^16
+  wire [FILE_W-1:0] run_base = (run_reg == RUN_LO) ? {FILE_W{1'b0}} : h_file;
+  wire [FILE_W-1:0] run_step = F_POWER + run_base + 6'd4;
+  wire [FILE_W-1:0] run_seeds = (run_reg == RUN_HI_TW) ? F_SEED_HI : F_SEED_LO;
+  wire [SLOTS-1:0] seeds_ok = (run_reg == RUN_HI_TW) ? file_ok_reg[F_SEED_HI+:SLOTS] :
+      file_ok_reg[F_SEED_LO+:SLOTS];
+  wire run_go = (&seeds_ok) && file_ok_reg[run_step];
   wire issue = (state_reg == S_RUN) && ((count_reg != {COUNT_W{1'b0}}) || run_go);
   wire [SLOT_W-1:0] slot = count_reg[SLOT_W-1:0];
-  wire [COUNT_W-SLOT_W-1:0] pass = count_reg[COUNT_W-1:SLOT_W];
-  wire seeding = (pass < SEED_PASSES);
-  wire [1:0] pass_low = pass[1:0];
-  wire [POW_W-1:0] power_sel = run_base + (seeding ? {2'b00, pass_low} : SEED_PASSES);
-  wire [RW-1:0] start_value = ((run_reg == RUN_HI_FAC) && inverse) ? ninv_mont_reg : one_reg;
-  wire [IDX_W-SLOT_W-1:0] out_pass = pass[IDX_W-SLOT_W-1:0] - (SEED_PASSES - 1);
-  wire [IDX_W-1:0] out_index = {out_pass, slot};
-  wire out_write = (pass >= SEED_PASSES - 1);
+  wire first_pass = (count_reg < SLOTS);
   wire out_last = (run_reg == RUN_HI_FAC) && (count_reg == run_last);
-  wire [            1:0] out_kind = (run_reg == RUN_LO) ? `FRS_NTT_TBL_LO :
-                                    ((run_reg == RUN_HI_TW) ? `FRS_NTT_TBL_HI_TW : `FRS_NTT_TBL_HI_FAC);
+  wire [1:0] out_kind = (run_reg == RUN_LO) ? `FRS_NTT_TBL_LO :
+      ((run_reg == RUN_HI_TW) ? `FRS_NTT_TBL_HI_TW : `FRS_NTT_TBL_HI_FAC);
 
   reg [RW*LOOP_DEPTH-1:0] loop_line_reg;
-  reg [RW-1:0] chain_b;
+  reg [RW-1:0] step_value_reg;
 
-  always @(*) begin
-    if (!seeding) begin
-      chain_b = power_reg[power_sel];
-    end else if (slot[pass_low]) begin
-      chain_b = power_reg[power_sel];
-    end else begin
-      chain_b = one_reg;
-    end
-  end
-
-  wire             chain_out_valid;
-  wire [   RW-1:0] chain_out_p;
+  wire chain_out_valid;
+  wire [RW-1:0] chain_out_p;
   wire [TAG_W-1:0] chain_out_tag;
 
   frs_mont_mul #(
@@ -199,11 +235,11 @@ module frs_ntt_setup_table #(
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(issue),
-      .in_a     ((pass == {(COUNT_W - SLOT_W) {1'b0}}) ? start_value : loop_line_reg[RW*(LOOP_DEPTH-1)+:RW]),
-      .in_b(chain_b),
+      .in_a(first_pass ? file_reg[run_seeds+{2'b00, slot}] : loop_line_reg[RW*(LOOP_DEPTH-1)+:RW]),
+      .in_b(first_pass ? file_reg[F_ONE] : step_value_reg),
       .in_q(q_reg),
       .in_qinv(qinv_reg),
-      .in_tag({out_write, out_last, out_kind, out_index}),
+      .in_tag({out_last, out_kind, count_reg[IDX_W-1:0]}),
       .out_valid(chain_out_valid),
       .out_p(chain_out_p),
       .out_tag(chain_out_tag)
@@ -211,12 +247,15 @@ module frs_ntt_setup_table #(
 
   always @(posedge clk) begin
     loop_line_reg <= {loop_line_reg[RW*(LOOP_DEPTH-1)-1:0], chain_out_p};
+    if (issue && (count_reg == {COUNT_W{1'b0}})) begin
+      step_value_reg <= file_reg[run_step];
+    end
   end
 
   // build sequence of one limb
   wire building = (state_reg == S_RUN) || (state_reg == S_FLUSH);
-  wire chain_write = chain_out_valid && chain_out_tag[TAG_W-1] && building && !stop;
-  wire chain_last = chain_write && chain_out_tag[TAG_W-2];
+  wire chain_write = chain_out_valid && building && !stop;
+  wire chain_last = chain_write && chain_out_tag[TAG_W-1];
 
   always @(*) begin
     state_next = state_reg;
@@ -233,7 +272,7 @@ module frs_ntt_setup_table #(
         state_next = S_PREP;
       end
       S_PREP: begin
-        if (prep_reg == 2'd2) begin
+        if (prep_reg) begin
           state_next = S_RUN;
         end
       end
@@ -264,12 +303,11 @@ module frs_ntt_setup_table #(
       state_reg     <= S_IDLE;
       limb_reg      <= {LIMB_W{1'b0}};
       free_reg      <= 2'b11;
-      prep_reg      <= 2'd0;
+      prep_reg      <= 1'b0;
       run_reg       <= RUN_LO;
       count_reg     <= {COUNT_W{1'b0}};
-      one_ok_reg    <= 1'b0;
-      ninv_ok_reg   <= 1'b0;
-      power_top_reg <= {POW_W{1'b0}};
+      step_reg      <= {STEP_W{1'b0}};
+      file_ok_reg   <= {FILE_SIZE{1'b0}};
       pending_reg   <= 1'b0;
       ready_reg     <= 1'b0;
       ready_buf_reg <= 1'b0;
@@ -293,11 +331,7 @@ module frs_ntt_setup_table #(
         end
       end
 
-      if (state_reg != S_PREP) begin
-        prep_reg <= 2'd0;
-      end else begin
-        prep_reg <= prep_reg + 2'd1;
-      end
+      prep_reg <= (state_reg == S_PREP) && !prep_reg;
 
       if (state_reg != S_RUN) begin
         run_reg   <= RUN_LO;
@@ -312,15 +346,25 @@ module frs_ntt_setup_table #(
       end
 
       if (state_reg == S_LATCH) begin
-        one_ok_reg    <= 1'b0;
-        ninv_ok_reg   <= 1'b0;
-        power_top_reg <= {POW_W{1'b0}};
-      end else if (side_out_valid && (state_reg != S_IDLE)) begin
-        case (side_out_tag[POW_W+1:POW_W])
-          SIDE_ONE:  one_ok_reg <= 1'b1;
-          SIDE_NINV: ninv_ok_reg <= 1'b1;
-          default:   power_top_reg <= side_out_tag[POW_W-1:0];
-        endcase
+        step_reg <= {STEP_W{1'b0}};
+      end else if (side_issue) begin
+        step_reg <= step_reg + 1'b1;
+      end
+
+      // the LO seeds are invalid from the start of the LO run until the HI_FAC seeds replace them
+      if (state_reg == S_LATCH) begin
+        file_ok_reg <= {FILE_SIZE{1'b0}};
+        file_ok_reg[F_R2] <= 1'b1;
+        file_ok_reg[F_NINV] <= 1'b1;
+        file_ok_reg[F_UNIT] <= 1'b1;
+        file_ok_reg[F_POWER] <= 1'b1;
+      end else begin
+        if (issue && (run_reg == RUN_LO) && (count_reg == {COUNT_W{1'b0}})) begin
+          file_ok_reg[F_SEED_LO+:SLOTS] <= {SLOTS{1'b0}};
+        end
+        if (side_out_valid && program_on) begin
+          file_ok_reg[side_out_tag] <= 1'b1;
+        end
       end
 
       // tbl_ready follows the last write by a cycle
@@ -332,22 +376,17 @@ module frs_ntt_setup_table #(
     end
   end
 
-  // constants of the limb, and the values of the side multiplier
   always @(posedge clk) begin
     if (state_reg == S_LATCH) begin
-      q_reg        <= const_q;
-      qinv_reg     <= const_qinv;
-      r2_reg       <= const_r2;
-      ninv_reg     <= const_ninv;
-      psi_reg      <= const_psi;
-      power_reg[0] <= const_psi;
+      q_reg             <= const_q;
+      qinv_reg          <= const_qinv;
+      file_reg[F_R2]    <= const_r2;
+      file_reg[F_NINV]  <= const_ninv;
+      file_reg[F_UNIT]  <= {{(RW - 1) {1'b0}}, 1'b1};
+      file_reg[F_POWER] <= const_psi;
     end
     if (side_out_valid) begin
-      case (side_out_tag[POW_W+1:POW_W])
-        SIDE_ONE:  one_reg <= side_out_p;
-        SIDE_NINV: ninv_mont_reg <= side_out_p;
-        default:   power_reg[side_out_tag[POW_W-1:0]] <= side_out_p;
-      endcase
+      file_reg[side_out_tag] <= side_out_p;
     end
   end
 
@@ -357,7 +396,7 @@ module frs_ntt_setup_table #(
   reg  [IDX_W-1:0] index_reg;
   reg  [   RW-1:0] data_reg;
 
-  wire             const_write = (state_reg == S_PREP) && (prep_reg != 2'd2);
+  wire             const_write = (state_reg == S_PREP);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -371,8 +410,8 @@ module frs_ntt_setup_table #(
     write_buf_reg <= buf_sel;
     if (const_write) begin
       kind_reg  <= `FRS_NTT_TBL_CONST;
-      index_reg <= (prep_reg == 2'd0) ? `FRS_NTT_CONST_Q : `FRS_NTT_CONST_QINV;
-      data_reg  <= (prep_reg == 2'd0) ? q_reg : qinv_reg;
+      index_reg <= prep_reg ? `FRS_NTT_CONST_QINV : `FRS_NTT_CONST_Q;
+      data_reg  <= prep_reg ? qinv_reg : q_reg;
     end else begin
       kind_reg  <= chain_out_tag[IDX_W+1:IDX_W];
       index_reg <= chain_out_tag[IDX_W-1:0];
