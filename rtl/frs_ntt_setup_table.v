@@ -41,10 +41,10 @@ module frs_ntt_setup_table (
   localparam STEP_W = 7;
 
   localparam [2:0] S_IDLE = 3'd0;
-  localparam [2:0] S_WAIT = 3'd1;
-  localparam [2:0] S_FETCH = 3'd2;
-  localparam [2:0] S_LATCH = 3'd3;
-  localparam [2:0] S_PREP = 3'd4;
+  localparam [2:0] S_FETCH = 3'd1;
+  localparam [2:0] S_LATCH = 3'd2;
+  localparam [2:0] S_WAIT = 3'd3;
+  localparam [2:0] S_CONST = 3'd4;
   localparam [2:0] S_RUN = 3'd5;
   localparam [2:0] S_FLUSH = 3'd6;
 
@@ -71,7 +71,7 @@ module frs_ntt_setup_table (
   reg  [          2:0] state_next;
   reg  [   LIMB_W-1:0] limb_reg;
   reg  [          1:0] free_reg;
-  reg                  prep_reg;
+  reg                  const_reg;
   reg  [          1:0] run_reg;
   reg  [  COUNT_W-1:0] count_reg;
   reg                  pending_reg;
@@ -182,7 +182,8 @@ module frs_ntt_setup_table (
 
   // the LO run reads its seeds in its first sixteen issues
   wire lo_seeds_read = (run_reg != RUN_LO) || (count_reg >= SLOTS);
-  wire program_on = (state_reg == S_PREP) || (state_reg == S_RUN) || (state_reg == S_FLUSH);
+  wire program_on = (state_reg == S_WAIT) || (state_reg == S_CONST) || (state_reg == S_RUN)
+      || (state_reg == S_FLUSH);
   wire        side_issue = program_on && op_valid && file_ok_reg[op_a] && file_ok_reg[op_b]
       && (!op_fac || lo_seeds_read);
   wire side_out_valid;
@@ -260,19 +261,19 @@ module frs_ntt_setup_table (
   always @(*) begin
     state_next = state_reg;
     case (state_reg)
-      S_WAIT: begin
-        if (free_reg[buf_sel]) begin
-          state_next = S_FETCH;
-        end
-      end
       S_FETCH: begin
         state_next = S_LATCH;
       end
       S_LATCH: begin
-        state_next = S_PREP;
+        state_next = S_WAIT;
       end
-      S_PREP: begin
-        if (prep_reg) begin
+      S_WAIT: begin
+        if (free_reg[buf_sel]) begin
+          state_next = S_CONST;
+        end
+      end
+      S_CONST: begin
+        if (const_reg) begin
           state_next = S_RUN;
         end
       end
@@ -283,7 +284,7 @@ module frs_ntt_setup_table (
       end
       S_FLUSH: begin
         if (chain_last) begin
-          state_next = last_limb ? S_IDLE : S_WAIT;
+          state_next = last_limb ? S_IDLE : S_FETCH;
         end
       end
       default: begin
@@ -291,7 +292,7 @@ module frs_ntt_setup_table (
       end
     endcase
     if (start) begin
-      state_next = S_WAIT;
+      state_next = S_FETCH;
     end
     if (stop) begin
       state_next = S_IDLE;
@@ -303,7 +304,7 @@ module frs_ntt_setup_table (
       state_reg     <= S_IDLE;
       limb_reg      <= {LIMB_W{1'b0}};
       free_reg      <= 2'b11;
-      prep_reg      <= 1'b0;
+      const_reg     <= 1'b0;
       run_reg       <= RUN_LO;
       count_reg     <= {COUNT_W{1'b0}};
       step_reg      <= {STEP_W{1'b0}};
@@ -331,7 +332,7 @@ module frs_ntt_setup_table (
         end
       end
 
-      prep_reg <= (state_reg == S_PREP) && !prep_reg;
+      const_reg <= (state_reg == S_CONST) && !const_reg;
 
       if (state_reg != S_RUN) begin
         run_reg   <= RUN_LO;
@@ -396,7 +397,7 @@ module frs_ntt_setup_table (
   reg  [IDX_W-1:0] index_reg;
   reg  [   RW-1:0] data_reg;
 
-  wire             const_write = (state_reg == S_PREP);
+  wire             const_write = (state_reg == S_CONST);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -410,8 +411,8 @@ module frs_ntt_setup_table (
     write_buf_reg <= buf_sel;
     if (const_write) begin
       kind_reg  <= `FRS_NTT_TBL_CONST;
-      index_reg <= prep_reg ? `FRS_NTT_CONST_QINV : `FRS_NTT_CONST_Q;
-      data_reg  <= prep_reg ? qinv_reg : q_reg;
+      index_reg <= const_reg ? `FRS_NTT_CONST_QINV : `FRS_NTT_CONST_Q;
+      data_reg  <= const_reg ? qinv_reg : q_reg;
     end else begin
       kind_reg  <= chain_out_tag[IDX_W+1:IDX_W];
       index_reg <= chain_out_tag[IDX_W-1:0];

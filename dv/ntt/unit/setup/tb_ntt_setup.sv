@@ -213,6 +213,8 @@ module tb_ntt_setup;
   int ready_count = 0;
   longint done_cycle = 0;
   longint last_ready_cycle = 0;
+  longint last_build_end = 0;
+  longint release_cycle[2];
   int released_count = 0;
   int hold_min = 0;
   int hold_max = 200;
@@ -289,6 +291,11 @@ module tb_ntt_setup;
                  cycle - last_ready_cycle);
       end
       last_ready_cycle = cycle;
+      if ((ready_count >= 2) && (release_cycle[tbl_ready_buf] > last_build_end)) begin
+        $display("table of limb %0d ready %0d cycles after the release of its buffer", ready_count,
+                 cycle - release_cycle[tbl_ready_buf]);
+      end
+      last_build_end = cycle;
       core_holds[tbl_ready_buf] = 1'b1;
       ready_cycle.push_back(cycle);
       ready_count++;
@@ -302,6 +309,7 @@ module tb_ntt_setup;
         tbl_release     <= 1'b1;
         tbl_release_buf <= released_count[0];
         core_holds[released_count[0]] = 1'b0;
+        release_cycle[released_count[0]] = cycle;
         clear_buffer(released_count[0]);
         void'(ready_cycle.pop_front());
         released_count++;
