@@ -474,3 +474,101 @@ job before the completion of the previous one), the table index below the
 job's table size, the bank-conflict freedom of the lane buffer, the region
 ownership (no load into a region that has not been unloaded) and the
 corner-turn handshake.
+
+frs_ntt_setup
+-------------
+
+frs_ntt_setup contains the check unit frs_ntt_setup_check, a constant RAM of
+64 words and the table unit frs_ntt_setup_table. The check unit writes one
+constant word per limb during the check phase, and the table unit reads the
+word of each limb when it builds that limb's tables.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant word bits
+     - Value
+   * - 35:0
+     - q
+   * - 71:36
+     - -q^-1 mod 2^36
+   * - 107:72
+     - R^2 mod q
+   * - 143:108
+     - psi R mod q
+   * - 179:144
+     - N^-1 = q - (q - 1)/N
+
+Check phase
+~~~~~~~~~~~
+
+The parameter beats are stored as they arrive in a beat RAM of 32 words, and
+q of both limbs of a beat is also written into 64 flops that serve the
+registered ``q_value`` lookup. When the last beat has arrived, the limbs are
+checked in waves of 16, one limb per slot. Checks 1 to 4 are evaluated as a
+limb is loaded into its slot. A wave then runs in revolutions of 16 cycles, in
+which every slot issues one operation in its own cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Revolution
+     - Operation of a slot
+   * - 0 to 7
+     - Newton step z <- z (2 + q z) mod 2^36 from z = -q on frs_mul36, two
+       products a step, giving -q^-1 mod 2^36
+   * - 8
+     - psi R mod q as the Montgomery product of psi and R^2 mod q
+   * - 9 to 8 + logN
+     - Montgomery squaring, giving psi^N R mod q
+   * - 9 + logN
+     - order check and write of the constant word
+
+R^2 mod q is computed in the first 72 cycles of a wave by doubling with a
+conditional subtraction, one subtractor per slot, and R mod q is kept from
+step 36. The order check compares psi^N R mod q with q - (R mod q), the
+Montgomery form of -1. A limb that failed one of the first four checks, or a
+slot past L, issues no Montgomery operation, because the multiplier requires
+an odd q above 2 and operands below q. Its later checks are never reported.
+The limbs leave the store pipeline in order, so the first failure seen is the
+lowest failing limb with its lowest failing check. A wave takes
+16 (10 + logN) + 13 cycles, so the check phase of 64 limbs at logN = 17 ends
+about 1,800 cycles after the last parameter beat.
+
+Table builds
+~~~~~~~~~~~~
+
+The table unit builds the limbs in order after a successful check phase. Each
+build has two Montgomery multipliers. The side multiplier runs a fixed
+program, each operation issued in order once both operands are valid:
+
+1. R mod q and N^-1 R mod q.
+2. The squarings psi^(2^k) R mod q for k = 1 to h + 4.
+3. The seeds b^j R mod q for j < 16 of the LO table (b = psi) and of the HI
+   tables (b = psi^(2^h)), interleaved with the squarings that they need.
+4. The HI_FAC seeds, the HI seeds times N^-1 R mod q for an inverse job or
+   times R mod q for a forward job. They overwrite the LO seeds, so they wait
+   until the LO run has read those.
+
+The chain multiplier computes 16 chains, one in each slot of a loop of 16
+cycles (the 12 cycles of the multiplier and four registers). A run writes one
+table. Its first pass multiplies the seeds by R mod q, and every later pass
+multiplies the value of the slot by b^16, so entry 16 i + c leaves slot c in
+pass i. The LO, HI_TW and HI_FAC runs follow each other without a gap once
+their seeds are valid, and each entry is written as it leaves the multiplier.
+The two CONST entries are written first. ``tbl_ready`` follows the last write
+by one cycle.
+
+The side program of a limb runs while its buffer is still held by the core,
+so a build ends 16 cycles plus one cycle a table entry after the release of
+its buffer (146 cycles at logN = 10 and 1,554 at logN = 17). When the buffer
+is already free, the program adds about 70 cycles.
+
+Stop
+~~~~
+
+While ``stop`` is high both units return to idle, the parameter command is
+withdrawn, beats are ignored, and no table write or ``tbl_ready`` is made.
+``setup_idle`` stays low for 24 cycles after a stop that found a unit busy,
+so that no operation of the abandoned job is still in a multiplier when the
+next job starts.
