@@ -94,13 +94,31 @@ module frs_ntt_twiddle_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
       look_valid[c] |-> int'(look_lo_index[LO_W*c+:LO_W]) < lo_size)
     else
-      $error("%m: T_lo index %0d of copy %0d at logN %0d", look_lo_index[LO_W*c+:LO_W], c, log_n);
+      $error(
+          "%m: T_lo index %0d of copy %0d at logN %0d",
+          $sampled(
+              look_lo_index[LO_W*c+:LO_W]
+          ),
+          c,
+          $sampled(
+              log_n
+          )
+      );
 
     a_hi_index :
     assert property (@(posedge clk) disable iff (!rst_n)
       look_valid[c] |-> int'(look_hi_index[HI_W*c+:HI_W]) < hi_size)
     else
-      $error("%m: T_hi index %0d of copy %0d at logN %0d", look_hi_index[HI_W*c+:HI_W], c, log_n);
+      $error(
+          "%m: T_hi index %0d of copy %0d at logN %0d",
+          $sampled(
+              look_hi_index[HI_W*c+:HI_W]
+          ),
+          c,
+          $sampled(
+              log_n
+          )
+      );
   end
 
   // table writes inside the largest table
