@@ -66,6 +66,8 @@ module frs_ntt_unload #(
   localparam SLOT_W = $clog2(SLOTS);
   localparam CT_AW = SLOT_W + ELEM_W;
 
+  integer slot;
+
   localparam FIFO_DEPTH = 4;
   localparam FIFO_CNT_W = 3;
   localparam ENTRY_W = BEAT_W + 1 + AW + LIMB_W + PH_W;
@@ -108,6 +110,23 @@ module frs_ntt_unload #(
   reg [SLOT_W-1:0] fill_slot_reg;
   reg [SLOT_W-1:0] drain_slot_reg;
 
+  // slot reads by comparison, because SLOTS need not be a power of two
+  reg fill_busy;
+  reg drain_full;
+
+  always @(*) begin
+    fill_busy  = 1'b0;
+    drain_full = 1'b0;
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      if (fill_slot_reg == slot[SLOT_W-1:0]) begin
+        fill_busy = slot_busy_reg[slot];
+      end
+      if (drain_slot_reg == slot[SLOT_W-1:0]) begin
+        drain_full = slot_full_reg[slot];
+      end
+    end
+  end
+
   // output stage ahead of the beat fifo
   reg s1_valid_reg;
   wire [FIFO_CNT_W-1:0] fifo_level;
@@ -116,7 +135,7 @@ module frs_ntt_unload #(
   wire credit = fifo_claim < FIFO_SPACE;
 
   // pass 1 issues a group of four coefficients a cycle, pass 2 a beat
-  wire p1_go = ul_valid && !ul_pass && !stop && (!tile_first || !slot_busy_reg[fill_slot_reg]);
+  wire p1_go = ul_valid && !ul_pass && !stop && (!tile_first || !fill_busy);
   wire p2_go = ul_valid && ul_pass && !stop && credit && (slot_busy_reg == {SLOTS{1'b0}});
   wire step = p1_go || p2_go;
 
@@ -134,7 +153,15 @@ module frs_ntt_unload #(
     end
   end
 
-  wire [BEAT_W-1:0] ul_group = ul_word[BEAT_W*grp_reg+:BEAT_W];
+  wire [BEAT_W-1:0] ul_group;
+
+  generate
+    if (GROUPS == 1) begin : g_group_one
+      assign ul_group = ul_word;
+    end else begin : g_group_pick
+      assign ul_group = ul_word[BEAT_W*grp_reg+:BEAT_W];
+    end
+  endgenerate
 
   // factor exponents, one accumulator per lane
   // forward e = (2r + 1) i2 starts at i2 and steps by 2 i2; inverse
@@ -166,7 +193,15 @@ module frs_ntt_unload #(
     end
   endgenerate
 
-  wire [4*EXP_W-1:0] exp_now = exp_all[4*EXP_W*grp_reg+:4*EXP_W];
+  wire [4*EXP_W-1:0] exp_now;
+
+  generate
+    if (GROUPS == 1) begin : g_exp_one
+      assign exp_now = exp_all;
+    end else begin : g_exp_pick
+      assign exp_now = exp_all[4*EXP_W*grp_reg+:4*EXP_W];
+    end
+  endgenerate
 
   assign fac_req_valid = p1_go;
   assign fac_req_buf   = ul_limb[0];
@@ -260,7 +295,7 @@ module frs_ntt_unload #(
 
   wire               seg_beat_last = (beat_reg == GRP_LAST);
   wire               drain_last = seg_beat_last && (seg_reg == LANE_LAST);
-  wire               ct_rd = slot_full_reg[drain_slot_reg] && credit && !stop;
+  wire               ct_rd = drain_full && credit && !stop;
   wire [ SLOT_W-1:0] ct_rd_slot = drain_slot_reg;
 
   // corner turn: element (row r, lane j) sits in bank (r + j) mod 4, so a
@@ -311,10 +346,30 @@ module frs_ntt_unload #(
   end
 
   // tile metadata, taken with the first group of each tile
-  reg  [ IDX_W-1:0] slot_index_reg                                                    [0:SLOTS-1];
-  reg  [       3:0] slot_log_reg                                                      [0:SLOTS-1];
-  reg  [    AW-1:0] slot_base_reg                                                     [0:SLOTS-1];
-  reg  [LIMB_W-1:0] slot_limb_reg                                                     [0:SLOTS-1];
+  reg [ IDX_W-1:0] slot_index_reg[0:SLOTS-1];
+  reg [       3:0] slot_log_reg  [0:SLOTS-1];
+  reg [    AW-1:0] slot_base_reg [0:SLOTS-1];
+  reg [LIMB_W-1:0] slot_limb_reg [0:SLOTS-1];
+
+  reg [ IDX_W-1:0] drain_index;
+  reg [       3:0] drain_log;
+  reg [    AW-1:0] drain_base;
+  reg [LIMB_W-1:0] drain_limb;
+
+  always @(*) begin
+    drain_index = {IDX_W{1'b0}};
+    drain_log   = 4'd0;
+    drain_base  = {AW{1'b0}};
+    drain_limb  = {LIMB_W{1'b0}};
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      if (drain_slot_reg == slot[SLOT_W-1:0]) begin
+        drain_index = slot_index_reg[slot];
+        drain_log   = slot_log_reg[slot];
+        drain_base  = slot_base_reg[slot];
+        drain_limb  = slot_limb_reg[slot];
+      end
+    end
+  end
 
   wire [IDX_W+15:0] tile_cols = {{(IDX_W + 16 - COL_W) {1'b0}}, col_base} << log_cols;
   wire [ IDX_W-1:0] tile_index = tile_cols[IDX_W-1:0] | {{(IDX_W - R_W) {1'b0}}, row};
@@ -368,7 +423,7 @@ module frs_ntt_unload #(
   reg [PH_W-1:0] s1_phase_reg;
   reg s1_last_reg;
 
-  wire [IDX_W+15:0] seg_cols = {{(IDX_W + 16 - LANE_W) {1'b0}}, seg_reg} << slot_log_reg[drain_slot_reg];
+  wire [IDX_W+15:0] seg_cols = {{(IDX_W + 16 - LANE_W) {1'b0}}, seg_reg} << drain_log;
   wire [IDX_W+R_W-1:0] row_cols = {{IDX_W{1'b0}}, row} << log_cols;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -376,7 +431,7 @@ module frs_ntt_unload #(
   wire [IDX_W+R_W-1:0] unused_row_cols = row_cols;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [IDX_W-1:0] p1_index = slot_index_reg[drain_slot_reg] | seg_cols[IDX_W-1:0];
+  wire [IDX_W-1:0] p1_index = drain_index | seg_cols[IDX_W-1:0];
   wire [IDX_W-1:0] p2_index = row_cols[IDX_W-1:0] | {{(IDX_W - COL_W) {1'b0}}, col_base};
 
   always @(posedge clk) begin
@@ -392,8 +447,8 @@ module frs_ntt_unload #(
       s1_from_tile_reg <= 1'b1;
       s1_rot_reg       <= seg_reg[1:0];
       s1_index_reg     <= p1_index;
-      s1_base_reg      <= slot_base_reg[drain_slot_reg];
-      s1_limb_reg      <= slot_limb_reg[drain_slot_reg];
+      s1_base_reg      <= drain_base;
+      s1_limb_reg      <= drain_limb;
       s1_phase_reg     <= `FRS_NTT_PH_PASS1;
       s1_last_reg      <= seg_beat_last;
     end else begin
