@@ -474,3 +474,175 @@ job before the completion of the previous one), the table index below the
 job's table size, the bank-conflict freedom of the lane buffer, the region
 ownership (no load into a region that has not been unloaded) and the
 corner-turn handshake.
+
+frs_ntt_regs
+------------
+
+The register port runs the Forsterite-CRT transaction sequence with four
+states: idle, write response, read decode and read response. The port is
+closed while ``rst_n`` is low and in the cycle it rises, because a flip-flop
+that follows ``rst_n`` gates the ready outputs. A write has its side effect
+(job push, completion pop, abort pulse or staging update) in the cycle of
+its handshake, and the response is registered in the same cycle. A read
+registers its word address and selects the value in the decode cycle, the
+cycle after ``arready``, and presents it in the cycle after that.
+
+SUBMIT is refused whenever the job queue holds 8 jobs, even in a cycle in
+which the sequencer takes the head. The four performance counters are plain
+32-bit incrementers enabled by ``run_busy``, the R and W beats at the
+``m_axi`` port and ``lane_busy``. ``irq`` is a flip-flop of IRQ_STATUS AND
+IRQ_ENABLE.
+
+frs_ntt_queue
+-------------
+
+The job queue and the completion queue are two ``frs_fifo`` instances of 8
+entries, with the descriptor and completion layouts of ``frs_ntt_defs.vh``.
+The head of each queue is read combinationally from the FIFO storage.
+
+frs_ntt_seq
+-----------
+
+The sequencer is one state machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Action
+   * - IDLE
+     - pops the head job when the queue is not empty and captures its
+       descriptor
+   * - VAL_SIZE
+     - logN, L and alignment checks, area sizes, batch counts of both passes
+   * - VAL_END_LO, VAL_END_HI
+     - area ends as 41-bit sums, low 20 bits first and the carry into the
+       high bits in the next cycle
+   * - VAL_CMP
+     - every area begin compared with every area end, in 21-bit and 20-bit
+       halves, and the ends compared with 2^40
+   * - VAL_DECIDE
+     - overlap of each pair, BAD_JOB or the check phase
+   * - SETUP, CHECK
+     - ``setup_start`` pulse, then wait for ``setup_done``
+   * - BATCH
+     - one batch command a handshake, limb, pass and index counters
+   * - BARRIER
+     - after the last pass-1 batch of a limb, waits for the pass barrier
+   * - FINISH
+     - after the last batch of the job, waits for every unit to be idle
+   * - STOP
+     - ``stop`` high until every unit is idle, then the completion
+   * - DONE
+     - the entry of an ended job waits for room in the completion queue
+
+A BAD_JOB completion is therefore written in the sixth cycle after the pop,
+with a cycle count of 7. The batch counters step through the indices of a
+pass and flip the pass on the last one. The limb bases of the source and
+destination are advanced by 8N on the last pass-2 batch, so the next limb's
+pass-1 commands follow without a wait. The barrier and drain conditions must
+hold in two consecutive cycles of the waiting state, which tolerates a unit
+whose idle output lags its last handshake by a cycle.
+
+The first error of a job is captured with its detail in the order R error
+(INPUT_RANGE or BUS_ERROR, reported by the read engine), B error, ABORT and a
+failed check phase. A failed check phase raises ``stop`` like any other
+error. An ABORT is matched against the queue head in the cycle of the pop
+and against the captured tag afterwards. It has no effect once the job has
+ended and only waits for a completion slot (DONE, or STOP after the units
+are idle and the error is known).
+
+The cycle count is loaded with 2 at the pop and incremented, saturating,
+every cycle of the job, so the entry holds the number of cycles from the
+pop to the completion write with both counted. This is the same number that
+PERF_CYCLES gains for the job.
+
+frs_ntt_top
+-----------
+
+The top instantiates the units and connects them by the interface tables
+above. A flip-flop that follows ``rst_n`` opens the memory port in the first
+cycle after reset is sampled high. Until then the valid and ready outputs on
+``m_axi`` are forced low, and the ready and valid inputs are hidden from the
+engines, so neither side sees a transfer. PERF_RD_BEATS and PERF_WR_BEATS
+count the R and W handshakes at the port.
+
+frs_ntt_dma_rd
+--------------
+
+The read engine has a single AR register shared by the two command sources.
+Segment commands are taken into a two-entry queue whose ready depends on
+registers only, and move to the AR register in order. The parameter command
+is held in a splitter that cuts it into bursts of at most 16 beats, each
+ending at or before the next 4 KiB boundary. It issues once the segment queue
+is empty, and ``rd_cmd_ready`` is low while it is held, so bursts leave in
+the order their commands were taken. One burst can be issued per cycle.
+
+The window is counted in beats, from the cycle a burst enters the AR register
+to the cycle its R beat is accepted. A burst is issued only while the count
+stays at or below 256 beats. Every burst pushes a tag (parameter flag, region,
+word, limb, phase and length) into a frs_fifo of 256/(NUM_LANES/4) entries,
+and the engine counts the beats of the head burst itself, so RLAST and RID are
+not used. ``m_axi_rready`` is high from the second cycle after reset.
+
+An R beat accepted in cycle t is handled as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - t
+     - ``q_limb`` is the limb of the head tag
+   * - t + 1
+     - beat captured, 18-bit halves of each word compared with ``q_value``
+   * - t + 2
+     - ``ld_valid`` or ``prm_valid`` with the beat
+   * - t + 3
+     - ``rd_err_valid`` if the beat failed
+
+A beat with a SLVERR or DECERR response is reported as BUS_ERROR with that
+response and is not range checked. A segment beat with any word that has a
+bit of 63:36 set or a value of at least q is reported as INPUT_RANGE. A
+parameter burst reports limb 0 and phase 0. Every failing beat gives its own
+pulse. A failing beat is still delivered to the core or setup, because the
+stop that follows discards whatever it started.
+
+While ``stop`` is high, the parameter splitter and the segment queue are
+cleared, both command readies are low, no burst enters the AR register (a burst already presented
+stays valid until accepted), and R beats are accepted and counted but not
+delivered or checked. ``rd_idle`` is high when no command is held, the AR
+register is empty, no beat is in flight and the beat pipeline is empty.
+
+frs_ntt_dma_wr
+--------------
+
+The write engine holds beats in a 64-beat frs_ram_1r1w buffer at every build,
+addressed by three pointers with a wrap bit: fill (next beat from the core),
+issue (end of the last segment sent on AW) and read (next beat for W).
+``wr_ready`` is high while the buffer has room. On ``wr_last`` the segment's
+address, limb and phase enter a frs_fifo of complete segments.
+
+A segment at the head of that FIFO enters the AW register when fewer than 128
+beats minus one segment await their B response. The issue pointer moves past
+the segment in the cycle ``m_axi_awvalid`` rises, and the W side reads the
+buffer from that cycle on, so the first W beat of a burst is presented one
+cycle after its AW. W beats go out back to back in AW order, and WLAST is
+taken from the read pointer, because every burst is exactly one segment. Beats
+awaiting B are counted from the AW register load to the B response, and a tag
+FIFO of 128/(NUM_LANES/4) entries holds the limb and phase of each burst for
+the error report. ``wr_err_valid`` follows a SLVERR or DECERR response by one
+cycle and is not gated by ``stop``.
+
+While ``stop`` is high, ``wr_ready`` is high and the beats taken are dropped,
+the fill pointer returns to the issue pointer, and the segment FIFO is emptied
+one entry a cycle, so segments without an AW, including a partly pushed one,
+are discarded. Bursts already on AW send their W beats and collect their
+responses. ``wr_idle`` is high when the buffer is empty, the segment FIFO is
+empty, no AW or W is presented and no burst awaits its response.
+
+The unit benches in ``dv/ntt/unit/dma`` run both engines against the memory
+model of Forsterite-CRT at each NUM_LANES. Their window tests check that the
+read engine reaches 256 beats in flight under a 400-cycle read latency and
+that the write engine reaches 128 beats awaiting B under a 200-cycle response
+latency.
