@@ -36,3 +36,21 @@ synth-pnr:
 
 synth-unit:
 	$(call SYNTH_BUILD_RULE,unit/$(SYNTH_TOP),$(SYNTH_TOP),$(SYNTH_PARAMS),)
+
+# four-step NTT block, from its own file list, with its units kept
+SYNTH_NTT_UNITS := frs_ntt_regs frs_ntt_queue frs_ntt_seq frs_ntt_setup frs_ntt_dma_rd \
+  frs_ntt_dma_wr frs_ntt_core
+SYNTH_NTT_COMMON = list=$(NTT_RTL_F) list=rtl/frs_macros.f define=FRS_MACROS sdc=syn/frs.sdc \
+  reset=rst_n threads=$(SYNTH_THREADS)
+
+.PHONY: synth-ntt synth-ntt-full synth-ntt-pnr
+
+synth-ntt: synth-ntt-full synth-ntt-pnr
+
+synth-ntt-full synth-ntt-pnr: SYNTH_COMMON = $(SYNTH_NTT_COMMON)
+
+synth-ntt-full:
+	$(call SYNTH_BUILD_RULE,ntt-full,$(NTT_TOP),$(NTT_PARAMS_default),$(addprefix keep=,$(SYNTH_NTT_UNITS)))
+
+synth-ntt-pnr:
+	$(call SYNTH_BUILD_RULE,ntt-pnr,$(NTT_TOP),$(NTT_PARAMS_layout),$(addprefix keep=,$(SYNTH_NTT_UNITS)))
