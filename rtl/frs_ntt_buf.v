@@ -39,7 +39,7 @@ module frs_ntt_buf #(
   wire              ul_bank = ^ul_rd_word;
   wire [BANK_W-1:0] ul_addr = ul_rd_word[WORD_W-1:1];
 
-  wire [DATA_W-1:0] bank_rd_data                     [0:2*REGIONS-1];
+  wire [DATA_W-1:0] bank_rd_data                     [0:7];
 
   genvar region;
   genvar bank;
@@ -70,6 +70,10 @@ module frs_ntt_buf #(
       end
     end
   endgenerate
+
+  // region index 3 is never used, it reads zeros
+  assign bank_rd_data[6] = {DATA_W{1'b0}};
+  assign bank_rd_data[7] = {DATA_W{1'b0}};
 
   // read data select, one cycle after the read
   reg [1:0] xf_region_reg;

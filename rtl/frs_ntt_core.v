@@ -57,6 +57,10 @@ module frs_ntt_core #(
   localparam EXP_W = `FRS_NTT_EXP_W;
   localparam DATA_W = RES_W * NUM_LANES;
   localparam REGIONS = 3;
+
+  // per-region state is sized for every value of a 2-bit region index, the
+  // fourth entry is never used
+  localparam SLOTS = 4;
   localparam integer WORD_INT = WORD_W;
   localparam [`FRS_NTT_LOGN_W-1:0] WORD_LOG = WORD_INT[`FRS_NTT_LOGN_W-1:0];
 
@@ -118,21 +122,21 @@ module frs_ntt_core #(
   end
 
   // regions: loaded, transformed and unloaded in turn
-  reg  [        1:0] ld_ptr_reg;
-  reg  [        1:0] xf_ptr_reg;
-  reg  [        1:0] ul_ptr_reg;
-  wire [REGIONS-1:0] busy;
-  wire [REGIONS-1:0] xf_started;
-  wire [REGIONS-1:0] xf_done_flag;
-  wire [   WORD_W:0] count        [0:REGIONS-1];
-  reg                inverse_reg  [0:REGIONS-1];
-  reg                pass_reg     [0:REGIONS-1];
-  reg  [ LOGN_W-1:0] log_n_reg    [0:REGIONS-1];
-  reg  [ LOGN_W-1:0] len_log_reg  [0:REGIONS-1];
-  reg  [ LIMB_W-1:0] limb_reg     [0:REGIONS-1];
-  reg  [        7:0] index_reg    [0:REGIONS-1];
-  reg                last_reg     [0:REGIONS-1];
-  reg  [     AW-1:0] wr_base_reg  [0:REGIONS-1];
+  reg  [       1:0] ld_ptr_reg;
+  reg  [       1:0] xf_ptr_reg;
+  reg  [       1:0] ul_ptr_reg;
+  wire [ SLOTS-1:0] busy;
+  wire [ SLOTS-1:0] xf_started;
+  wire [ SLOTS-1:0] xf_done_flag;
+  wire [  WORD_W:0] count        [0:SLOTS-1];
+  reg               inverse_reg  [0:SLOTS-1];
+  reg               pass_reg     [0:SLOTS-1];
+  reg  [LOGN_W-1:0] log_n_reg    [0:SLOTS-1];
+  reg  [LOGN_W-1:0] len_log_reg  [0:SLOTS-1];
+  reg  [LIMB_W-1:0] limb_reg     [0:SLOTS-1];
+  reg  [       7:0] index_reg    [0:SLOTS-1];
+  reg               last_reg     [0:SLOTS-1];
+  reg  [    AW-1:0] wr_base_reg  [0:SLOTS-1];
 
   function [1:0] next_region;
     input [1:0] region;
@@ -484,6 +488,11 @@ module frs_ntt_core #(
     end
   endgenerate
 
+  assign busy[SLOTS-1]         = 1'b1;
+  assign xf_started[SLOTS-1]   = 1'b1;
+  assign xf_done_flag[SLOTS-1] = 1'b0;
+  assign count[SLOTS-1]        = {(WORD_W + 1) {1'b0}};
+
   always @(posedge clk) begin
     if (load_start) begin
       inverse_reg[ld_ptr_reg] <= head_inverse;
@@ -598,6 +607,6 @@ module frs_ntt_core #(
       .ul_idle      (ul_idle)
   );
 
-  assign core_idle = queue_empty && !(|busy) && !load_busy && !xf_active && !ul_hold_reg && ul_idle;
+  assign core_idle = queue_empty && !(|busy[REGIONS-1:0]) && !load_busy && !xf_active && !ul_hold_reg && ul_idle;
 
 endmodule

@@ -71,13 +71,13 @@ module frs_ntt_core_chk #(
     UNLOADING
   } region_state_t;
 
-  region_state_t state[3];
+  region_state_t state[4];
 
   always_ff @(posedge clk) begin
     if (!rst_n || stop) begin
-      for (int r = 0; r < 3; r++) state[r] <= FREE;
+      for (int r = 0; r < 4; r++) state[r] <= FREE;
     end else begin
-      for (int r = 0; r < 3; r++) begin
+      for (int r = 0; r < 4; r++) begin
         if (load_start && ld_ptr == r) state[r] <= LOADING;
         else if (xf_start && xf_ptr == r) state[r] <= XFORMING;
         else if (xf_done && xf_done_region == r) state[r] <= XFORMED;
@@ -142,11 +142,11 @@ module frs_ntt_core_chk #(
 
   // data hazard: a word read by a butterfly is in flight until that
   // butterfly writes it back, and no other butterfly may read it meanwhile
-  logic [DEPTH-1:0] in_flight[3][2];
+  logic [DEPTH-1:0] in_flight[4][2];
 
   always_ff @(posedge clk) begin
     if (!rst_n || stop) begin
-      for (int r = 0; r < 3; r++) begin
+      for (int r = 0; r < 4; r++) begin
         in_flight[r][0] <= '0;
         in_flight[r][1] <= '0;
       end
