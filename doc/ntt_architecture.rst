@@ -558,8 +558,9 @@ A word written in cycle 29 can be read from cycle 30, so a butterfly may
 depend on one issued at least 16 cycles earlier. Butterfly c of a stage reads
 words that butterfly c + t of the previous forward stage, or c + t/2 of the
 previous inverse stage, has written, and it is issued only when that
-butterfly is at least 16 cycles old. Stages of 64 or more butterflies
-therefore follow each other without a gap, and a stage of 16 waits 8 cycles.
+butterfly is at least 16 cycles old. Stages of 32 or more butterflies
+therefore follow each other without a gap, and a batch of n = 32 waits 15
+cycles in all between its stages.
 A batch starts once its region is loaded and table buffer limb mod 2 is
 ready, and it may start while the previous batch is still in the pipeline.
 
