@@ -617,13 +617,10 @@ the order their commands were taken. One burst can be issued per cycle.
 
 The window is counted in beats, from the cycle a burst enters the AR register
 to the cycle its R beat is accepted. A burst is issued only while the count
-stays at or below 256 beats. A tag is kept for each of up to
-256/(NUM_LANES/4) bursts in flight. Its limb and length, which are needed in the cycle of
-the beat, go into a frs_fifo. Its parameter flag, region, word and phase go
-into a ring in frs_ram_1r1w that is read with the beat, because the whole tag
-in flip-flops would exceed the synthesis limit of 4,096 bits for a flop array
-at 4 lanes. The engine counts the beats of the head burst itself, so RLAST and
-RID are not used. ``m_axi_rready`` is high from the second cycle after reset.
+stays at or below 256 beats. Every burst pushes a tag (parameter flag, region,
+word, limb, phase and length) into a frs_fifo of 256/(NUM_LANES/4) entries,
+and the engine counts the beats of the head burst itself, so RLAST and RID are
+not used. ``m_axi_rready`` is high from the second cycle after reset.
 
 An R beat accepted in cycle t is handled as follows:
 
@@ -706,6 +703,117 @@ read engine reaches 256 beats in flight under a 400-cycle read latency and
 that the write engine reaches 128 beats awaiting B under a 200-cycle response
 latency.
 
+   * - 0
+     - issue, operand addresses, block index
+   * - 2
+     - stage twiddle request
+   * - 14
+     - operand read
+   * - 15
+     - sum and difference (inverse)
+   * - 16
+     - twiddle and operand into frs_mont_mul
+   * - 28
+     - sum and difference (forward)
+   * - 29
+     - write of both results
+
+A word written in cycle 29 can be read from cycle 30, so a butterfly may
+depend on one issued at least 16 cycles earlier. Butterfly c of a stage reads
+words that butterfly c + t of the previous forward stage, or c + t/2 of the
+previous inverse stage, has written, and it is issued only when that
+butterfly is at least 16 cycles old. Stages of 32 or more butterflies
+therefore follow each other without a gap, and a batch of n = 32 waits 15
+cycles in all between its stages.
+A batch starts once its region is loaded and table buffer limb mod 2 is
+ready, and it may start while the previous batch is still in the pipeline.
+
+Unload
+~~~~~~
+
+The unload reads the words of a batch in output order r = 0 to n - 1 (word
+bitrev(r) for a forward batch) into a 4-entry queue and presents them on
+ul_*. The batch fields stay fixed from the first word to the acceptance of
+the last one, and the next batch is read only after that.
+
+Table buffers and stop
+~~~~~~~~~~~~~~~~~~~~~~
+
+A table buffer is valid from its tbl_ready to the core's release, which is
+pulsed one cycle after the last butterfly of the last pass-2 batch of the
+limb is written. While stop is high the core empties both queues, clears
+every region, the transform pipeline and both buffer valid bits, drops ld_*
+beats and issues no request. No release is pulsed for an abandoned limb, so
+setup treats both buffers as released when the next job starts.
+
+core_idle is high when the batch queue is empty, no region is in use, the
+transform pipeline is empty, no word is queued for the unload path and
+frs_ntt_unload is idle.
+
+frs_ntt_core
+------------
+
+The core holds a 4-entry batch queue and a lane buffer of three regions. A
+batch command takes the next region in turn when that region is free, and the
+region then passes through the load, the transform and the unload in that
+order. The load of one batch, the transform of the batch before it and the
+unload of the one before that run at the same time, on different regions, so
+batches of both passes and of successive limbs follow each other without a
+drain. A region becomes free in the cycle after the unload has read its last
+word.
+
+A region holds 2^WORD_W words of NUM_LANES residues, lane j in bits 36 j + 35
+to 36 j, and is split into two banks of frs_ram_1r1w. Word w is placed in
+bank parity(w) at address w >> 1. The two operands of a butterfly differ in
+exactly one address bit, so they always lie in different banks, and every
+bank sees at most one read and one write a cycle. The load writes and the
+unload reads one whole word a cycle.
+
+Load
+~~~~
+
+frs_ntt_load issues the n segment reads of a batch in row order and assembles
+the NUM_LANES/4 beats of each segment (bits 35:0 of every 64-bit word) into
+one word. The beats of one segment must arrive in order and must not be
+interleaved with another segment. An inverse batch is written to word
+bitrev(r) for row r, because the inverse transform takes its input in
+bit-reversed order. A forward batch is written to word r.
+
+Transform
+~~~~~~~~~
+
+frs_ntt_xform runs the log2(n) stages of a batch, n/2 butterflies a stage,
+one butterfly a cycle on all lanes. Stages are indexed s = 0 to log2(n) - 1
+with half-span t = n 2^-(s+1). Butterfly c of stage s uses the words c with a
+0 and with a 1 inserted at bit log2(t), and block i = c >> log2(t).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Direction
+     - Butterfly
+     - Stage order
+     - Exponent of psi
+   * - forward
+     - Cooley-Tukey, (u + w v, u - w v)
+     - s = 0 first
+     - 2^(logN-1-s) (2 bitrev_s(i) + g)
+   * - inverse
+     - Gentleman-Sande, (u + v, (u - v) w)
+     - s = log2(n) - 1 first
+     - -2^(logN-1-s) (2 bitrev_s(i) + g) mod 2N
+
+g is 1 for the negacyclic passes (forward pass 1 and inverse pass 2) and 0
+for the cyclic ones. The forward transform leaves output index k in word
+bitrev(k), and the inverse transform leaves output index r in word r.
+
+The butterfly pipeline is counted in cycles after the issue of a butterfly:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
    * - 0
      - issue, operand addresses, block index
    * - 2
