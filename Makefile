@@ -46,6 +46,7 @@ test: test-model test-unit
 
 test-model:
 	$(PYTHON) dv/model/crosscheck.py
+	$(PYTHON) dv/ntt/model/crosscheck.py
 
 test-unit:
 	$(PYTHON) dv/run_tests.py -j $(JOBS) --build $(BUILD)/tests
