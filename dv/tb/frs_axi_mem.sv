@@ -42,8 +42,13 @@ interface frs_axi_mem (
 );
   import frs_tb_pkg::*;
 
-  localparam int RD_LIMIT = 16;
-  localparam int WR_LIMIT = 8;
+  // Bursts in flight that the master may have, and whether RREADY and BREADY
+  // must stay high out of reset. A block without these limits raises the
+  // limits and clears ready_always, and RREADY is then checked only while a
+  // read burst is outstanding.
+  int unsigned rd_limit = 16;
+  int unsigned wr_limit = 8;
+  bit ready_always = 1;
 
   // timing and backpressure, set by the test
   int unsigned rd_latency = 200;
@@ -285,6 +290,9 @@ interface frs_axi_mem (
       bid <= 4'd0;
       rdata <= '0;
     end else begin
+      if (!ready_always && rd_outstanding > 0 && rready !== 1'b1)
+        tb_fail($sformatf("RREADY %b with %0d read bursts outstanding", rready, rd_outstanding));
+
       // read data taken
       if (rvalid && rready) begin
         r_count++;
@@ -303,7 +311,7 @@ interface frs_axi_mem (
         ar_count++;
         last_access_cycle = cycle;
         check_burst("AR", araddr, arlen, arsize, arburst, arid, arcache, arprot, 1'b0);
-        if (rd_outstanding >= RD_LIMIT)
+        if (rd_outstanding >= rd_limit)
           tb_fail($sformatf("AR at %h with %0d read bursts outstanding", araddr, rd_outstanding));
         if (64'(araddr) >= track_lo && 64'(araddr) < track_hi && first_ar_tracked_cycle == 0)
           first_ar_tracked_cycle = cycle;
@@ -336,7 +344,7 @@ interface frs_axi_mem (
         aw_count++;
         last_access_cycle = cycle;
         check_burst("AW", awaddr, awlen, awsize, awburst, awid, awcache, awprot, 1'b1);
-        if (wr_outstanding >= WR_LIMIT)
+        if (wr_outstanding >= wr_limit)
           tb_fail($sformatf("AW at %h with %0d write bursts outstanding", awaddr, wr_outstanding));
         burst.addr = awaddr;
         burst.len = awlen;
@@ -446,7 +454,7 @@ interface frs_axi_mem (
     end else begin
       if ($isunknown({arvalid, awvalid, wvalid, rready, bready}))
         tb_fail("m_axi handshake signal unknown");
-      if (rready !== 1'b1 || bready !== 1'b1)
+      if (ready_always && (rready !== 1'b1 || bready !== 1'b1))
         tb_fail($sformatf("RREADY %b or BREADY %b low out of reset", rready, bready));
       if (arvalid && $isunknown({araddr, arlen, arsize, arburst, arid, arcache, arprot}))
         tb_fail("AR payload unknown");

@@ -1,0 +1,236 @@
+module tb_ntt_top #(
+  parameter int LOG_N_MAX = 17,
+  parameter int NUM_LANES = 16
+);
+  import frs_tb_pkg::*;
+  import frs_ntt_tests_pkg::*;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  logic irq;
+
+  always #5 clk = ~clk;
+
+  frs_tb_if tb (
+    .clk(clk)
+  );
+  assign rst_n = tb.rst_n;
+  assign tb.irq = irq;
+
+  // register port
+  frs_axil_if axil_bus (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  // memory port
+  logic         m_axi_arvalid;
+  logic         m_axi_arready;
+  logic [39:0]  m_axi_araddr;
+  logic [7:0]   m_axi_arlen;
+  logic [2:0]   m_axi_arsize;
+  logic [1:0]   m_axi_arburst;
+  logic [3:0]   m_axi_arid;
+  logic [3:0]   m_axi_arcache;
+  logic [2:0]   m_axi_arprot;
+  logic         m_axi_rvalid;
+  logic         m_axi_rready;
+  logic [255:0] m_axi_rdata;
+  logic [1:0]   m_axi_rresp;
+  logic         m_axi_rlast;
+  logic [3:0]   m_axi_rid;
+  logic         m_axi_awvalid;
+  logic         m_axi_awready;
+  logic [39:0]  m_axi_awaddr;
+  logic [7:0]   m_axi_awlen;
+  logic [2:0]   m_axi_awsize;
+  logic [1:0]   m_axi_awburst;
+  logic [3:0]   m_axi_awid;
+  logic [3:0]   m_axi_awcache;
+  logic [2:0]   m_axi_awprot;
+  logic         m_axi_wvalid;
+  logic         m_axi_wready;
+  logic [255:0] m_axi_wdata;
+  logic [31:0]  m_axi_wstrb;
+  logic         m_axi_wlast;
+  logic         m_axi_bvalid;
+  logic         m_axi_bready;
+  logic [1:0]   m_axi_bresp;
+  logic [3:0]   m_axi_bid;
+
+  frs_ntt_top #(
+    .LOG_N_MAX(LOG_N_MAX),
+    .NUM_LANES(NUM_LANES)
+  ) dut (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axil_awvalid(axil_bus.awvalid),
+    .s_axil_awready(axil_bus.awready),
+    .s_axil_awaddr (axil_bus.awaddr),
+    .s_axil_awprot (axil_bus.awprot),
+    .s_axil_wvalid (axil_bus.wvalid),
+    .s_axil_wready (axil_bus.wready),
+    .s_axil_wdata  (axil_bus.wdata),
+    .s_axil_wstrb  (axil_bus.wstrb),
+    .s_axil_bvalid (axil_bus.bvalid),
+    .s_axil_bready (axil_bus.bready),
+    .s_axil_bresp  (axil_bus.bresp),
+    .s_axil_arvalid(axil_bus.arvalid),
+    .s_axil_arready(axil_bus.arready),
+    .s_axil_araddr (axil_bus.araddr),
+    .s_axil_arprot (axil_bus.arprot),
+    .s_axil_rvalid (axil_bus.rvalid),
+    .s_axil_rready (axil_bus.rready),
+    .s_axil_rdata  (axil_bus.rdata),
+    .s_axil_rresp  (axil_bus.rresp),
+    .m_axi_arvalid (m_axi_arvalid),
+    .m_axi_arready (m_axi_arready),
+    .m_axi_araddr  (m_axi_araddr),
+    .m_axi_arlen   (m_axi_arlen),
+    .m_axi_arsize  (m_axi_arsize),
+    .m_axi_arburst (m_axi_arburst),
+    .m_axi_arid    (m_axi_arid),
+    .m_axi_arcache (m_axi_arcache),
+    .m_axi_arprot  (m_axi_arprot),
+    .m_axi_rvalid  (m_axi_rvalid),
+    .m_axi_rready  (m_axi_rready),
+    .m_axi_rdata   (m_axi_rdata),
+    .m_axi_rresp   (m_axi_rresp),
+    .m_axi_rlast   (m_axi_rlast),
+    .m_axi_rid     (m_axi_rid),
+    .m_axi_awvalid (m_axi_awvalid),
+    .m_axi_awready (m_axi_awready),
+    .m_axi_awaddr  (m_axi_awaddr),
+    .m_axi_awlen   (m_axi_awlen),
+    .m_axi_awsize  (m_axi_awsize),
+    .m_axi_awburst (m_axi_awburst),
+    .m_axi_awid    (m_axi_awid),
+    .m_axi_awcache (m_axi_awcache),
+    .m_axi_awprot  (m_axi_awprot),
+    .m_axi_wvalid  (m_axi_wvalid),
+    .m_axi_wready  (m_axi_wready),
+    .m_axi_wdata   (m_axi_wdata),
+    .m_axi_wstrb   (m_axi_wstrb),
+    .m_axi_wlast   (m_axi_wlast),
+    .m_axi_bvalid  (m_axi_bvalid),
+    .m_axi_bready  (m_axi_bready),
+    .m_axi_bresp   (m_axi_bresp),
+    .m_axi_bid     (m_axi_bid),
+    .irq           (irq)
+  );
+
+  frs_axi_mem mem (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .arvalid(m_axi_arvalid),
+    .arready(m_axi_arready),
+    .araddr (m_axi_araddr),
+    .arlen  (m_axi_arlen),
+    .arsize (m_axi_arsize),
+    .arburst(m_axi_arburst),
+    .arid   (m_axi_arid),
+    .arcache(m_axi_arcache),
+    .arprot (m_axi_arprot),
+    .rvalid (m_axi_rvalid),
+    .rready (m_axi_rready),
+    .rdata  (m_axi_rdata),
+    .rresp  (m_axi_rresp),
+    .rlast  (m_axi_rlast),
+    .rid    (m_axi_rid),
+    .awvalid(m_axi_awvalid),
+    .awready(m_axi_awready),
+    .awaddr (m_axi_awaddr),
+    .awlen  (m_axi_awlen),
+    .awsize (m_axi_awsize),
+    .awburst(m_axi_awburst),
+    .awid   (m_axi_awid),
+    .awcache(m_axi_awcache),
+    .awprot (m_axi_awprot),
+    .wvalid (m_axi_wvalid),
+    .wready (m_axi_wready),
+    .wdata  (m_axi_wdata),
+    .wstrb  (m_axi_wstrb),
+    .wlast  (m_axi_wlast),
+    .bvalid (m_axi_bvalid),
+    .bready (m_axi_bready),
+    .bresp  (m_axi_bresp),
+    .bid    (m_axi_bid)
+  );
+
+  frs_ntt_mon mon (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .arvalid(m_axi_arvalid),
+    .arready(m_axi_arready),
+    .araddr (m_axi_araddr),
+    .arlen  (m_axi_arlen),
+    .rvalid (m_axi_rvalid),
+    .rready (m_axi_rready),
+    .rdata  (m_axi_rdata),
+    .rresp  (m_axi_rresp),
+    .rlast  (m_axi_rlast),
+    .awvalid(m_axi_awvalid),
+    .awready(m_axi_awready),
+    .awaddr (m_axi_awaddr),
+    .awlen  (m_axi_awlen),
+    .wvalid (m_axi_wvalid),
+    .wready (m_axi_wready),
+    .wdata  (m_axi_wdata),
+    .wlast  (m_axi_wlast),
+    .bvalid (m_axi_bvalid),
+    .bready (m_axi_bready),
+    .bresp  (m_axi_bresp)
+  );
+
+  // irq is low in reset and in the cycle it rises
+  always @(posedge clk)
+    if (axil_bus.reset_seen && (!rst_n || !axil_bus.rst_q) && irq !== 1'b0)
+      tb_fail("irq high in reset");
+
+  // irq rises only after a completion entry is written, so nothing of the
+  // job may still be in flight then
+  logic irq_q;
+
+  always @(posedge clk) begin
+    irq_q <= irq;
+    if (rst_n && irq === 1'b1 && irq_q === 1'b0) begin
+      tb.irq_rise_reads = mem.rd_outstanding;
+      tb.irq_rise_writes = mem.wr_outstanding;
+      tb.irq_rise_cycle = tb.cycle;
+      if (mem.wr_outstanding != 0 || mem.rd_outstanding != 0)
+        tb_fail($sformatf("irq rose with %0d read and %0d write bursts outstanding",
+                          mem.rd_outstanding, mem.wr_outstanding));
+    end
+  end
+
+  // cycle watchdog
+  always @(posedge clk)
+    if (tb.cycle == tb.max_cycles) begin
+      tb_fail($sformatf("watchdog: test still running after %0d cycles", tb.cycle));
+      tb_finish_report();
+      $finish;
+    end
+
+  initial begin
+    frs_ntt_tests test;
+    string name;
+    longint unsigned limit;
+    int seed;
+    if ($value$plusargs("max_cycles=%d", limit))
+      tb.max_cycles = limit;
+    if (!$value$plusargs("test=%s", name))
+      name = "smoke";
+    $display("test %s: LOG_N_MAX %0d NUM_LANES %0d", name, LOG_N_MAX, NUM_LANES);
+    mon.num_lanes = NUM_LANES;
+    test = new(tb, axil_bus, mem, mon, LOG_N_MAX, NUM_LANES);
+    if ($value$plusargs("job_seed=%d", seed))
+      test.seed_base = seed;
+    frs_mem_clear();
+    test.mem_setup();
+    test.reset_dut(16);
+    test.run(name);
+    tb_finish_report();
+    $finish;
+  end
+
+endmodule
