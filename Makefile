@@ -55,7 +55,8 @@ test-extra:
 	$(PYTHON) dv/run_tests.py -j $(JOBS) --build $(BUILD)/tests-extra --suite extra
 
 test-long:
-	$(PYTHON) dv/run_tests.py -j $(JOBS) --build $(BUILD)/tests-long --list dv/top/long.list
+	$(PYTHON) dv/run_tests.py -j $(JOBS) --build $(BUILD)/tests-long --list dv/top/long.list \
+	  --list dv/ntt/top/long.list
 
 elab:
 	@set -e; for cfg in $(CONFIGS); do \

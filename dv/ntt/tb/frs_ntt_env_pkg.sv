@@ -56,12 +56,12 @@ package frs_ntt_env_pkg;
   localparam int ST_BUS_ERROR = 4;
   localparam int ST_ABORTED = 5;
 
-  localparam int PAT_RANDOM = 0;
-  localparam int PAT_EDGE = 1;
-  localparam int PAT_ZERO = 2;
-  localparam int PAT_MINUS_ONE = 3;
-  localparam int PAT_IMPULSE = 4;
-  localparam int PAT_INDEX = 5;
+  localparam int FILL_RANDOM = 0;
+  localparam int FILL_EDGE = 1;
+  localparam int FILL_ZERO = 2;
+  localparam int FILL_MINUS_ONE = 3;
+  localparam int FILL_IMPULSE = 4;
+  localparam int FILL_INDEX = 5;
 
   localparam int Q_LARGE = 0;
   localparam int Q_SMALL = 1;
@@ -219,7 +219,7 @@ package frs_ntt_env_pkg;
     endfunction
 
     // areas, parameters and source in memory, markers in the destination
-    function frs_ntt_job make_job(bit inverse, int log_n, int limbs, int pattern = PAT_RANDOM,
+    function frs_ntt_job make_job(bit inverse, int log_n, int limbs, int pattern = FILL_RANDOM,
                                   int size_kind = Q_MIXED, bit in_place = 0);
       frs_ntt_job job = new_job(inverse, log_n, limbs);
       int seed = seed_base * 7919 + job.tag;

@@ -95,7 +95,7 @@ interface frs_ntt_mon (
   longint unsigned wr_beats_out_max;
   longint unsigned stray;
 
-  typedef struct {
+  typedef struct packed {
     longint unsigned addr;
     int beats;
     int limb;
@@ -103,9 +103,15 @@ interface frs_ntt_mon (
     area_e area;
   } burst_t;
 
-  burst_t ar_queue[$];
-  burst_t aw_queue[$];
-  burst_t w_queue[$];
+  // bursts awaiting their data or response, oldest at the head
+  localparam int RING = 4096;
+
+  burst_t ar_ring[RING];
+  burst_t aw_ring[RING];
+  int ar_head;
+  int ar_tail;
+  int aw_head;
+  int aw_tail;
   int r_beat;
   int w_beat;
   int aw_shown;
@@ -116,9 +122,10 @@ interface frs_ntt_mon (
   function automatic void clear();
     pushed = 0;
     active = 0;
-    ar_queue.delete();
-    aw_queue.delete();
-    w_queue.delete();
+    ar_head = 0;
+    ar_tail = 0;
+    aw_head = 0;
+    aw_tail = 0;
     r_beat = 0;
     w_beat = 0;
     aw_shown = 0;
@@ -237,7 +244,7 @@ interface frs_ntt_mon (
       return;
     j = active % JOBS;
     if (known_traffic[j] && r_beats[j] == want_r[j] && b_done[j] == want_b[j] && !err_seen[j] &&
-        aw_queue.size() == 0) begin
+        aw_head == aw_tail) begin
       active++;
       start_job_state();
     end
@@ -260,9 +267,10 @@ interface frs_ntt_mon (
 
     cycle++;
     if (!rst_n) begin
-      ar_queue.delete();
-      aw_queue.delete();
-      w_queue.delete();
+      ar_head = 0;
+      ar_tail = 0;
+      aw_head = 0;
+      aw_tail = 0;
       r_beat = 0;
       w_beat = 0;
       aw_shown = 0;
@@ -332,19 +340,25 @@ interface frs_ntt_mon (
           if (burst.beats != (num_lanes / 4) || lo % (8 * num_lanes) != 0)
             tb_fail($sformatf("data read at %h of %0d beats is not one segment", araddr,
                               burst.beats));
-        ar_queue.push_back(burst);
+        ar_ring[ar_tail % RING] = burst;
+        ar_tail++;
       end else if (arvalid && arready) begin
-        ar_queue.push_back('{addr: 64'(araddr), beats: int'(arlen) + 1, limb: 0, phase: 0,
-                             area: AREA_NONE});
+        burst.addr = 64'(araddr);
+        burst.beats = int'(arlen) + 1;
+        burst.limb = 0;
+        burst.phase = 0;
+        burst.area = AREA_NONE;
+        ar_ring[ar_tail % RING] = burst;
+        ar_tail++;
       end
 
       // read data taken
       if (rvalid && rready) begin
         total_r++;
-        if (ar_queue.size() == 0) begin
+        if (ar_head == ar_tail) begin
           tb_fail("R beat with no read burst outstanding");
         end else begin
-          burst = ar_queue[0];
+          burst = ar_ring[ar_head % RING];
           if (rd_beats_out > 0)
             rd_beats_out--;
           if (running()) begin
@@ -365,7 +379,7 @@ interface frs_ntt_mon (
           if (rlast !== (r_beat == burst.beats - 1))
             tb_fail($sformatf("RLAST %b on beat %0d of %0d", rlast, r_beat, burst.beats));
           if (r_beat == burst.beats - 1) begin
-            void'(ar_queue.pop_front());
+            ar_head++;
             r_beat = 0;
           end else begin
             r_beat++;
@@ -423,7 +437,8 @@ interface frs_ntt_mon (
         wr_beats_out += 64'(burst.beats);
         if (wr_beats_out > wr_beats_out_max)
           wr_beats_out_max = wr_beats_out;
-        aw_queue.push_back(burst);
+        aw_ring[aw_tail % RING] = burst;
+        aw_tail++;
       end
 
       // write data: never ahead of its address, bits 63:36 of every word zero
@@ -448,10 +463,11 @@ interface frs_ntt_mon (
 
       // write response taken, in the order of the addresses
       if (bvalid && bready) begin
-        if (aw_queue.size() == 0) begin
+        if (aw_head == aw_tail) begin
           tb_fail("B response with no write outstanding");
         end else begin
-          burst = aw_queue.pop_front();
+          burst = aw_ring[aw_head % RING];
+          aw_head++;
           if (wr_beats_out >= 64'(burst.beats))
             wr_beats_out -= 64'(burst.beats);
           if (running()) begin

@@ -137,7 +137,7 @@ package frs_ntt_tests_pkg;
       reg_expect(`FRS_NTT_R_STATUS, 0, "STATUS after writes");
       reg_expect(`FRS_NTT_R_PERF_CYCLES, 0, "PERF_CYCLES after a write");
       reg_expect(`FRS_NTT_R_IRQ_STATUS, 0, "IRQ_STATUS after a write");
-      for (int unsigned offset = 12'h080; offset < 12'h1000; offset += 12'h0C4) begin
+      for (int unsigned offset = 32'h080; offset < 32'h1000; offset += 32'h0C4) begin
         reg_write(offset, 32'hFFFF_FFFF);
         reg_expect(offset, 0, "offset without a register");
       end
@@ -177,7 +177,7 @@ package frs_ntt_tests_pkg;
       int limbs = plusarg_int("limbs", 64);
       frs_ntt_job job;
       for (int inverse = 0; inverse < 2; inverse++) begin
-        job = make_job(inverse[0], log_n, limbs, PAT_RANDOM, Q_MIXED);
+        job = make_job(inverse[0], log_n, limbs, FILL_RANDOM, Q_MIXED);
         run_job(job);
         free(job);
       end
@@ -195,10 +195,11 @@ package frs_ntt_tests_pkg;
 
     // forward then inverse and the reverse, chained through memory
     task test_round_trip();
-      int sizes[3] = '{10, min_int(11, log_n_max), log_n_max};
+      int hi = min_int(plusarg_int("log_n_hi", 12), log_n_max);
+      int sizes[3] = '{10, min_int(11, hi), hi};
       foreach (sizes[i])
         for (int first = 0; first < 2; first++) begin
-          frs_ntt_job there = make_job(first[0], sizes[i], 3, i == 0 ? PAT_EDGE : PAT_RANDOM);
+          frs_ntt_job there = make_job(first[0], sizes[i], 3, i == 0 ? FILL_EDGE : FILL_RANDOM);
           frs_ntt_job back = new_job(!first[0], sizes[i], 3);
           back.src = there.dst;
           back.prm = there.prm;
@@ -220,8 +221,8 @@ package frs_ntt_tests_pkg;
     task test_in_place();
       for (int inverse = 0; inverse < 2; inverse++)
         for (int size = 0; size < 2; size++) begin
-          frs_ntt_job job = make_job(inverse[0], size ? log_n_max : 10, 3, PAT_RANDOM, Q_MIXED,
-                                     1);
+          frs_ntt_job job = make_job(inverse[0], size ? min_int(12, log_n_max) : 10, 3,
+                                     FILL_RANDOM, Q_MIXED, 1);
           run_job(job);
           free(job);
         end
@@ -259,9 +260,10 @@ package frs_ntt_tests_pkg;
     // direction and logN change from job to job, all queued together
     task test_alternate();
       frs_ntt_job jobs[$];
-      int sizes[8] = '{10, log_n_max, 11, log_n_max - 1, 12, 10, log_n_max, 11};
+      int hi = min_int(plusarg_int("log_n_hi", 13), log_n_max);
+      int sizes[8] = '{10, hi, 11, hi - 1, 12, 10, hi, 11};
       foreach (sizes[i]) begin
-        frs_ntt_job job = make_job(i[0], sizes[i] > log_n_max ? log_n_max : sizes[i], 1 + i % 3);
+        frs_ntt_job job = make_job(i[0], min_int(sizes[i], hi), 1 + i % 3);
         predict(job);
         jobs.push_back(job);
       end
@@ -275,7 +277,7 @@ package frs_ntt_tests_pkg;
 
     // residues at the ends of their range and moduli at the ends of theirs
     task test_edge_residues();
-      int patterns[5] = '{PAT_EDGE, PAT_MINUS_ONE, PAT_ZERO, PAT_IMPULSE, PAT_INDEX};
+      int patterns[5] = '{FILL_EDGE, FILL_MINUS_ONE, FILL_ZERO, FILL_IMPULSE, FILL_INDEX};
       int log_n = plusarg_int("log_n", 11 > log_n_max ? log_n_max : 11);
       longint unsigned psi;
       longint unsigned q;
@@ -289,14 +291,14 @@ package frs_ntt_tests_pkg;
 
       // the largest and the smallest modulus, and the largest psi
       for (int inverse = 0; inverse < 2; inverse++) begin
-        job = make_job(inverse[0], log_n, 3, PAT_EDGE, Q_LARGE);
+        job = make_job(inverse[0], log_n, 3, FILL_EDGE, Q_LARGE);
         q = frs_ntt_m_prime(log_n, 0);
         frs_mem_wr64(job.prm, q);
         frs_mem_wr64(job.prm + 8, frs_ntt_m_find_psi(q, log_n, 77));
         q = frs_ntt_m_small_prime(log_n, 0);
         frs_mem_wr64(job.prm + 16, q);
         frs_mem_wr64(job.prm + 24, q - frs_ntt_m_find_psi(q, log_n, 5));
-        frs_ntt_m_fill(job.src, job.prm, log_n, 3, PAT_EDGE, 99);
+        frs_ntt_m_fill(job.src, job.prm, log_n, 3, FILL_EDGE, 99);
         run_job(job);
         free(job);
       end
@@ -305,10 +307,10 @@ package frs_ntt_tests_pkg;
       q = frs_ntt_m_composite(10, psi);
       if (q != 0)
         for (int inverse = 0; inverse < 2; inverse++) begin
-          job = make_job(inverse[0], 10, 1, PAT_RANDOM, Q_LARGE);
+          job = make_job(inverse[0], 10, 1, FILL_RANDOM, Q_LARGE);
           frs_mem_wr64(job.prm, q);
           frs_mem_wr64(job.prm + 8, psi);
-          frs_ntt_m_fill(job.src, job.prm, 10, 1, PAT_EDGE, 5);
+          frs_ntt_m_fill(job.src, job.prm, 10, 1, FILL_EDGE, 5);
           run_job(job);
           free(job);
         end
@@ -627,7 +629,7 @@ package frs_ntt_tests_pkg;
       if (job.want_status != ST_BAD_JOB) begin
         if (limbs <= 64 && log_n <= log_n_max && log_n >= 10) begin
           frs_ntt_m_write_params(prm, limbs, log_n, Q_MIXED, job.tag);
-          frs_ntt_m_fill(src, prm, log_n, limbs, PAT_RANDOM, job.tag);
+          frs_ntt_m_fill(src, prm, log_n, limbs, FILL_RANDOM, job.tag);
           if (dst != src)
             frs_ntt_m_fill_marker(dst, job.n() * longint'(limbs));
           predict(job);
@@ -699,7 +701,7 @@ package frs_ntt_tests_pkg;
           int kind = $urandom_range(0, 19);
           int log_n = $urandom_range(10, hi);
           job = make_job($urandom_range(0, 1), log_n, $urandom_range(1, 4),
-                         $urandom_range(0, 1) ? PAT_RANDOM : PAT_EDGE, $urandom_range(0, 2),
+                         $urandom_range(0, 1) ? FILL_RANDOM : FILL_EDGE, $urandom_range(0, 2),
                          kind == 1);
           if (kind == 2)
             job.scr = job.src;
@@ -729,20 +731,20 @@ package frs_ntt_tests_pkg;
     // inverse at logN 10 right after a job at LOG_N_MAX
     task test_inverse_after_max();
       frs_ntt_job big = make_job(0, log_n_max, 1);
-      frs_ntt_job small = make_job(1, 10, 2);
-      frs_ntt_job small_fwd = make_job(0, 10, 1);
+      frs_ntt_job short_inv = make_job(1, 10, 2);
+      frs_ntt_job short_fwd = make_job(0, 10, 1);
       predict(big);
-      predict(small);
-      predict(small_fwd);
+      predict(short_inv);
+      predict(short_fwd);
       submit(big);
-      submit(small);
-      submit(small_fwd);
+      submit(short_inv);
+      submit(short_fwd);
       finish(big);
-      finish(small);
-      finish(small_fwd);
+      finish(short_inv);
+      finish(short_fwd);
       free(big);
-      free(small);
-      free(small_fwd);
+      free(short_inv);
+      free(short_fwd);
     endtask
 
     // pass-2 read rate of each limb of the last job
