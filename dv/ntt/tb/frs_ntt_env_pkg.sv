@@ -351,6 +351,11 @@ package frs_ntt_env_pkg;
                $sformatf("%s: CPL_CYCLES %0d with %0d cycles since SUBMIT", job.describe(),
                          job.cpl_cycles, job.done_cycle - job.submit_cycle));
       if (job.want_status == ST_OK && job.mon >= 0)
+        tb_check(mon.active > job.mon,
+                 $sformatf("%s: %0d R beats and %0d B responses seen, expected %0d and %0d",
+                           job.describe(), mon_count("r", job.mon), mon_count("b", job.mon),
+                           mon.want_r[job.mon % MON_JOBS], mon.want_b[job.mon % MON_JOBS]));
+      if (job.want_status == ST_OK && job.mon >= 0)
         tb_check(64'(job.cpl_cycles) > mon_count("last", job.mon) - mon_count("first", job.mon),
                  $sformatf("%s: CPL_CYCLES %0d shorter than its %0d cycles of traffic",
                            job.describe(), job.cpl_cycles,

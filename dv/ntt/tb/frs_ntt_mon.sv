@@ -20,7 +20,8 @@ interface frs_ntt_mon (
   input logic         wlast,
   input logic         bvalid,
   input logic         bready,
-  input logic [1:0]   bresp
+  input logic [1:0]   bresp,
+  input logic         irq
 );
   import frs_tb_pkg::tb_fail;
 
@@ -118,6 +119,7 @@ interface frs_ntt_mon (
   int w_bursts_started;
   bit ar_pending;
   bit aw_pending;
+  logic irq_q;
 
   function automatic void clear();
     pushed = 0;
@@ -482,7 +484,16 @@ interface frs_ntt_mon (
       end
 
       finish_if_done();
+
+      // With IRQ_ENABLE set and no entry unread, irq rises just after the
+      // entry is written, before the next job can read. A job whose traffic
+      // is not known ends there.
+      if (irq === 1'b1 && irq_q !== 1'b1 && running() && !known_traffic[active % JOBS]) begin
+        active++;
+        start_job_state();
+      end
     end
+    irq_q = irq;
   end
 
 endinterface

@@ -179,7 +179,8 @@ module tb_ntt_top #(
     .wlast  (m_axi_wlast),
     .bvalid (m_axi_bvalid),
     .bready (m_axi_bready),
-    .bresp  (m_axi_bresp)
+    .bresp  (m_axi_bresp),
+    .irq    (irq)
   );
 
   // irq is low in reset and in the cycle it rises

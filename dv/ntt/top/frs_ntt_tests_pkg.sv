@@ -502,13 +502,17 @@ package frs_ntt_tests_pkg;
       free(queued);
     endtask
 
+    // the monitor ends an aborted job at the rise of irq, because the queued
+    // job may read before the test sees the entry
     task test_abort();
       mem.rd_latency = 60;
       mem.b_latency = 300;
       abort_in_pass(1, 0);
       abort_in_pass(2, 0);
+      reg_write(`FRS_NTT_R_IRQ_ENABLE, 1);
       abort_in_pass(1, 1);
       abort_in_pass(2, 1);
+      reg_write(`FRS_NTT_R_IRQ_ENABLE, 0);
     endtask
 
     // reset with bursts in flight, then a register access in the first cycle
