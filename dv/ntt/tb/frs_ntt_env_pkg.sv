@@ -42,6 +42,7 @@ package frs_ntt_env_pkg;
   import "DPI-C" function int frs_ntt_m_job_check(input int job);
   import "DPI-C" function longint unsigned frs_ntt_m_job_dst_word(input int job, input int limb,
                                                                   input int k);
+  import "DPI-C" function longint unsigned frs_ntt_m_job_scr_word(input int job, input int k);
   import "DPI-C" function int frs_ntt_m_job_check_dst(input int job, input int partial,
                                                       input int limbs, input int reports);
   import "DPI-C" function int frs_ntt_m_job_check_scr(input int job, input int reports);
@@ -372,7 +373,8 @@ package frs_ntt_env_pkg;
     endfunction
 
     // OK: every destination word and the scratch image. Failed with traffic:
-    // written words right, unwritten ones untouched. No traffic: untouched.
+    // written words right, unwritten ones untouched. BAD_JOB is left to the
+    // monitor, which fails any access made with no job running.
     function void check_image(frs_ntt_job job);
       int bad;
       if (job.want_status == ST_OK && job.cpl_info[23:16] == ST_OK) begin
@@ -380,7 +382,7 @@ package frs_ntt_env_pkg;
         tb_check(bad == 0, $sformatf("%s: %0d destination words wrong", job.describe(), bad));
         bad = frs_ntt_m_job_check_scr(job.model, 6);
         tb_check(bad == 0, $sformatf("%s: %0d scratch words wrong", job.describe(), bad));
-      end else if (job.src != job.dst) begin
+      end else if (job.src != job.dst && job.want_status != ST_BAD_JOB) begin
         int limbs = job.limbs;
         if (job.want_status == ST_PARAM || job.want_status == ST_BAD_JOB)
           limbs = 0;

@@ -266,6 +266,7 @@ interface frs_ntt_mon (
     longint unsigned lo;
     longint unsigned hi;
     longint unsigned seg;
+    int limb;
 
     cycle++;
     if (!rst_n) begin
@@ -297,7 +298,7 @@ interface frs_ntt_mon (
           if (first_cycle[j] == 0)
             first_cycle[j] = cycle;
           if (area_of(j, lo, hi, 0) == AREA_SCR) begin
-            int limb = int'(scr_aw / seg) - 1;
+            limb = int'(scr_aw / seg) - 1;
             if (limb >= 0 && limb < 64 && p2_first[limb] == 0)
               p2_first[limb] = cycle;
           end

@@ -525,8 +525,15 @@ package frs_ntt_tests_pkg;
       predict(job);
       job.traffic_known = 0;
       submit(job);
-      while (!(mem.rd_outstanding > 0 && mem.wr_outstanding > 0))
+      // both directions in flight if the block overlaps them, else either
+      for (int waited = 0; waited < 200000; waited++) begin
+        if (mem.wr_outstanding > 0 && mem.rd_outstanding > 0)
+          break;
+        if (waited > 5000 && mem.wr_outstanding + mem.rd_outstanding > 0)
+          break;
         @(posedge tb.clk);
+      end
+      tb_check(mem.wr_outstanding + mem.rd_outstanding > 0, "no burst in flight to reset into");
       $display("%0d: reset with %0d read and %0d write bursts outstanding", tb.cycle,
                mem.rd_outstanding, mem.wr_outstanding);
       @(negedge tb.clk);
