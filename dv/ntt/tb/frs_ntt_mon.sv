@@ -32,7 +32,7 @@ interface frs_ntt_mon (
 
   // A stop may take this many cycles to reach the engines. Bursts presented
   // later than this after an error or an abort are reported.
-  int unsigned stop_slack = 64;
+  int unsigned stop_slack = 16;
 
   typedef enum int {
     AREA_NONE,
@@ -75,6 +75,9 @@ interface frs_ntt_mon (
   int err_phase[JOBS];
   longint unsigned stop_cycle[JOBS];
   int late_bursts[JOBS];
+
+  // moduli of the active job, from its parameter beats
+  longint unsigned q_of[64];
 
   // scratch bookkeeping of the active job
   longint unsigned scr_aw;
@@ -377,6 +380,15 @@ interface frs_ntt_mon (
             end
             if (rresp != 2'd0)
               record_error(j, 1'b0, rresp, burst.limb, burst.phase);
+            if (burst.area == AREA_PRM) begin
+              limb = int'((burst.addr - prm[j]) / 16) + 2 * r_beat;
+              for (int w = 0; w < 4; w += 2)
+                if (limb + w / 2 >= 0 && limb + w / 2 < 64)
+                  q_of[limb + w / 2] = rdata[64*w +: 64];
+            end else if (burst.phase != 0 && burst.limb >= 0 && burst.limb < 64 && stop_cycle[j] == 0)
+              for (int w = 0; w < 4; w++)
+                if (rdata[64*w +: 64] >= q_of[burst.limb])
+                  stop_cycle[j] = cycle;
             last_cycle[j] = cycle;
           end
           if (rlast !== (r_beat == burst.beats - 1))

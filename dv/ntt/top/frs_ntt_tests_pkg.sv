@@ -106,24 +106,17 @@ package frs_ntt_tests_pkg;
       reg_expect(`FRS_NTT_R_PERF_WR_BEATS, 0, "PERF_WR_BEATS after reset");
       reg_expect(`FRS_NTT_R_PERF_LANE_BUSY, 0, "PERF_LANE_BUSY after reset");
 
-      // staging registers keep their fields; other bits are not specified
+      // staging registers keep their fields, other bits read 0
       foreach (offsets[i]) begin
         reg_write(offsets[i], 32'hFFFF_FFFF);
-        reg_read(offsets[i], value);
-        tb_check((value & masks[i]) == masks[i],
-                 $sformatf("staging register %h of all ones reads %h", offsets[i], value));
+        reg_expect(offsets[i], masks[i], "staging register of all ones");
         reg_write(offsets[i], 32'h5A5A_A5A5);
-        reg_read(offsets[i], value);
-        tb_check((value & masks[i]) == (32'h5A5A_A5A5 & masks[i]),
-                 $sformatf("staging register %h reads %h after 5a5aa5a5", offsets[i], value));
+        reg_expect(offsets[i], 32'h5A5A_A5A5 & masks[i], "staging register pattern");
         reg_write(offsets[i] | 3, 32'h0);
-        reg_read(offsets[i], value);
-        tb_check((value & masks[i]) == 0,
-                 $sformatf("staging register %h written at offset +3 reads %h", offsets[i], value));
+        reg_expect(offsets[i], 0, "staging register written with address bits 1:0 set");
       end
       reg_write(`FRS_NTT_R_IRQ_ENABLE, 32'hFFFF_FFFF);
-      reg_read(`FRS_NTT_R_IRQ_ENABLE, value);
-      tb_check(value[0] == 1'b1, $sformatf("IRQ_ENABLE of all ones reads %h", value));
+      reg_expect(`FRS_NTT_R_IRQ_ENABLE, 1, "IRQ_ENABLE of all ones");
       reg_write(`FRS_NTT_R_IRQ_ENABLE, 0);
 
       // read-only and empty offsets
@@ -471,6 +464,7 @@ package frs_ntt_tests_pkg;
       frs_ntt_job job = make_job(pass == 2, min_int(12, log_n_max), 2);
       frs_ntt_job queued = make_job(0, 10, 1);
       int j;
+      longint unsigned taken;
       predict(job);
       predict(queued);
       job.traffic_known = 0;
@@ -489,8 +483,7 @@ package frs_ntt_tests_pkg;
         reg_write(`FRS_NTT_R_ABORT, 32'(queued.tag));
         reg_write(`FRS_NTT_R_ABORT, 32'(job.tag ^ 16'h8000));
       end
-      mon.note_abort(job.mon);
-      reg_write(`FRS_NTT_R_ABORT, 32'(job.tag));
+      abort_job(job, taken);
       $display("%0d: ABORT in pass %0d with %0d of %0d writes answered", tb.cycle, pass,
                mon.b_done[j], mon.aw_bursts[j]);
       finish(job);
@@ -504,6 +497,76 @@ package frs_ntt_tests_pkg;
 
     // the monitor ends an aborted job at the rise of irq, because the queued
     // job may read before the test sees the entry
+    // the ABORT write and the cycle the port takes it
+    task abort_job(frs_ntt_job job, output longint unsigned taken);
+      fork
+        reg_write(`FRS_NTT_R_ABORT, 32'(job.tag));
+        begin
+          do
+            @(posedge tb.clk);
+          while (!(axil.vif.awvalid === 1'b1 && axil.vif.awready === 1'b1 &&
+                   axil.vif.wvalid === 1'b1 && axil.vif.wready === 1'b1));
+          taken = tb.cycle;
+          if (job.mon >= 0)
+            mon.note_abort(job.mon);
+        end
+      join
+    endtask
+
+    // ABORT right after SUBMIT: ABORTED when taken before the entry is
+    // written, even for a bad descriptor
+    task abort_early(bit bad, int delay);
+      frs_ntt_job job = make_job(0, 10, 2);
+      longint unsigned taken;
+      longint unsigned written;
+      int unsigned info;
+      if (bad)
+        job.scr = job.src;
+      predict(job);
+      job.traffic_known = 0;
+      stage(job);
+      if (job.want_status != ST_BAD_JOB)
+        job.mon = mon_push(job, 0);
+      job.submit_cycle = tb.cycle;
+      fork
+        reg_write(`FRS_NTT_R_SUBMIT, 0);
+        begin
+          while (tb.irq !== 1'b1)
+            @(posedge tb.clk);
+          written = tb.cycle - 1;
+        end
+        begin
+          repeat (delay) @(posedge tb.clk);
+          abort_job(job, taken);
+        end
+      join
+      wait_cpl();
+      pop_cpl(job);
+      // the two cycles are sampled by the test, so a few cycles either way
+      // of the entry allow both outcomes
+      if (taken + 3 < written) begin
+        job.want_status = ST_ABORTED;
+        job.want_limb = 0;
+        job.want_phase = 0;
+        job.want_check = 0;
+      end else if (taken <= written + 2) begin
+        info = job.cpl_info;
+        if (info[23:16] == ST_ABORTED) begin
+          job.want_status = ST_ABORTED;
+          job.want_limb = 0;
+          job.want_phase = 0;
+          job.want_check = 0;
+        end
+      end
+      $display("%0d: ABORT %s descriptor taken in cycle %0d, entry written in cycle %0d",
+               tb.cycle, bad ? "bad" : "good", taken, written);
+      check_entry(job);
+      if (job.mon >= 0)
+        mon.retire(job.mon);
+      check_image(job);
+      free(job);
+    endtask
+
     task test_abort();
       mem.rd_latency = 60;
       mem.b_latency = 300;
@@ -512,6 +575,10 @@ package frs_ntt_tests_pkg;
       reg_write(`FRS_NTT_R_IRQ_ENABLE, 1);
       abort_in_pass(1, 1);
       abort_in_pass(2, 1);
+      for (int delay = 0; delay < 12; delay += 3) begin
+        abort_early(1, delay);
+        abort_early(0, delay);
+      end
       reg_write(`FRS_NTT_R_IRQ_ENABLE, 0);
     endtask
 
@@ -618,6 +685,7 @@ package frs_ntt_tests_pkg;
                $sformatf("STATUS %h with a full completion queue", status));
       tb_check(mon.first_cycle[jobs[9].mon % MON_JOBS] == 0,
                "the tenth job started while the ninth held its entry");
+      reg_write(`FRS_NTT_R_ABORT, 32'(jobs[8].tag));
       foreach (jobs[i]) begin
         finish(jobs[i]);
         free(jobs[i]);
@@ -883,7 +951,7 @@ package frs_ntt_tests_pkg;
       tb_check(64'(value) == mon.total_w,
                $sformatf("PERF_WR_BEATS %0d, %0d W beats seen", value, mon.total_w));
       reg_read(`FRS_NTT_R_PERF_CYCLES, value);
-      tb_check(64'(value) >= cycles && 64'(value) <= cycles + 3,
+      tb_check(64'(value) == cycles,
                $sformatf("PERF_CYCLES %0d against %0d cycles of the three jobs", value, cycles));
       reg_read(`FRS_NTT_R_PERF_LANE_BUSY, value);
       tb_check(value > 0 && 64'(value) <= cycles,
