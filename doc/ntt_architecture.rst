@@ -543,24 +543,30 @@ The butterfly pipeline is counted in cycles after the issue of a butterfly:
      - issue, operand addresses, block index
    * - 2
      - stage twiddle request
-   * - 14
+   * - 12
      - operand read
-   * - 15
+   * - 13
+     - operands into the lane
+   * - 14, 15
      - sum and difference (inverse)
    * - 16
      - twiddle and operand into frs_mont_mul
-   * - 28
+   * - 28, 29
      - sum and difference (forward)
-   * - 29
+   * - 30
      - write of both results
 
-A word written in cycle 29 can be read from cycle 30, so a butterfly may
-depend on one issued at least 16 cycles earlier. Butterfly c of a stage reads
+Every modular sum and difference is split at bit 19 over two cycles, because
+synthesis builds ripple-carry adders.
+
+A word written in cycle 30 can be read from cycle 31, so a butterfly may
+depend on one issued at least 18 cycles earlier. Butterfly c of a stage reads
 words that butterfly c + t of the previous forward stage, or c + t/2 of the
 previous inverse stage, has written, and it is issued only when that
-butterfly is at least 16 cycles old. Stages of 32 or more butterflies
-therefore follow each other without a gap, and a batch of n = 32 waits 15
-cycles in all between its stages.
+butterfly is at least 18 cycles old. The stages of a batch of n = 128 or
+more therefore follow each other without a gap, a batch of n = 64 waits 3
+cycles in all between its stages, and a batch of n = 32 waits 27.
+
 A batch starts once its region is loaded and table buffer limb mod 2 is
 ready, and it may start while the previous batch is still in the pipeline.
 

@@ -14,6 +14,7 @@ rtl/frs_ntt_dma_wr.v
 rtl/frs_ntt_core.v
 rtl/frs_ntt_load.v
 rtl/frs_ntt_xform.v
+rtl/frs_ntt_addsub.v
 rtl/frs_ntt_lane.v
 rtl/frs_ntt_buf.v
 rtl/frs_ntt_twiddle.v

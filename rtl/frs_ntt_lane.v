@@ -6,16 +6,16 @@ module frs_ntt_lane (
     input         rst_n,
     input  [35:0] rd_data0,
     input  [35:0] rd_data1,
-    input         pre_valid,
-    input         pre_swap,
-    input         pre_gs,
+    input         in_swap,
     input  [35:0] pre_q,
+    input         mul_valid,
+    input         mul_gs,
     input  [35:0] mul_tw,
     input  [35:0] mul_q,
     input  [35:0] mul_qinv,
-    input         post_swap,
-    input         post_gs,
     input  [35:0] post_q,
+    input         out_gs,
+    input         out_swap,
     output [35:0] wr_data0,
     output [35:0] wr_data1
 );
@@ -24,37 +24,39 @@ module frs_ntt_lane (
   localparam MONT_LAT = `FRS_MONT_LAT;
 
   // operands, u from the bank of the lower address
-  wire [RES_W-1:0] u = pre_swap ? rd_data1 : rd_data0;
-  wire [RES_W-1:0] v = pre_swap ? rd_data0 : rd_data1;
+  reg [RES_W-1:0] u_reg;
+  reg [RES_W-1:0] v_reg;
+
+  always @(posedge clk) begin
+    u_reg <= in_swap ? rd_data1 : rd_data0;
+    v_reg <= in_swap ? rd_data0 : rd_data1;
+  end
 
   // sum and difference ahead of the multiplier (Gentleman-Sande)
-  wire [RES_W-1:0] pre_sum = u + v;
-  wire [  RES_W:0] pre_sum_red = {1'b0, u} + {1'b0, v} - {1'b0, pre_q};
-  wire [  RES_W:0] pre_diff = {1'b0, u} - {1'b0, v};
-  wire [RES_W-1:0] pre_diff_red = u - v + pre_q;
+  wire [RES_W-1:0] pre_sum;
+  wire [RES_W-1:0] pre_diff;
 
-  reg  [RES_W-1:0] keep_reg;
-  reg  [RES_W-1:0] mul_a_reg;
+  frs_ntt_addsub u_pre (
+      .clk     (clk),
+      .in_a    (u_reg),
+      .in_b    (v_reg),
+      .in_q    (pre_q),
+      .out_sum (pre_sum),
+      .out_diff(pre_diff)
+  );
 
-  always @(posedge clk) begin
-    if (pre_gs) begin
-      keep_reg  <= pre_sum_red[RES_W] ? pre_sum : pre_sum_red[RES_W-1:0];
-      mul_a_reg <= pre_diff[RES_W] ? pre_diff_red : pre_diff[RES_W-1:0];
-    end else begin
-      keep_reg  <= u;
-      mul_a_reg <= v;
-    end
-  end
-
-  reg mul_valid_reg;
+  reg [RES_W-1:0] u_line_reg[0:1];
+  reg [RES_W-1:0] v_line_reg[0:1];
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      mul_valid_reg <= 1'b0;
-    end else begin
-      mul_valid_reg <= pre_valid;
-    end
+    u_line_reg[0] <= u_reg;
+    u_line_reg[1] <= u_line_reg[0];
+    v_line_reg[0] <= v_reg;
+    v_line_reg[1] <= v_line_reg[0];
   end
+
+  wire [RES_W-1:0] mul_a = mul_gs ? pre_diff : v_line_reg[1];
+  wire [RES_W-1:0] keep = mul_gs ? pre_sum : u_line_reg[1];
 
   // twiddle product
   // the write enable travels in the control pipeline of the transform, which
@@ -71,8 +73,8 @@ module frs_ntt_lane (
   ) u_mul (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (mul_valid_reg),
-      .in_a     (mul_a_reg),
+      .in_valid (mul_valid),
+      .in_a     (mul_a),
       .in_b     (mul_tw),
       .in_q     (mul_q),
       .in_qinv  (mul_qinv),
@@ -86,31 +88,39 @@ module frs_ntt_lane (
   reg [RES_W*MONT_LAT-1:0] keep_line_reg;
 
   always @(posedge clk) begin
-    keep_line_reg <= {keep_line_reg[RES_W*(MONT_LAT-1)-1:0], keep_reg};
+    keep_line_reg <= {keep_line_reg[RES_W*(MONT_LAT-1)-1:0], keep};
   end
 
-  wire [RES_W-1:0] k = keep_line_reg[RES_W*(MONT_LAT-1)+:RES_W];
+  wire [RES_W-1:0] kept = keep_line_reg[RES_W*(MONT_LAT-1)+:RES_W];
 
   // sum and difference after the multiplier (Cooley-Tukey)
-  wire [RES_W-1:0] post_sum = k + prod;
-  wire [  RES_W:0] post_sum_red = {1'b0, k} + {1'b0, prod} - {1'b0, post_q};
-  wire [  RES_W:0] post_diff = {1'b0, k} - {1'b0, prod};
-  wire [RES_W-1:0] post_diff_red = k - prod + post_q;
+  wire [RES_W-1:0] post_sum;
+  wire [RES_W-1:0] post_diff;
 
-  wire [RES_W-1:0] x_ct = post_sum_red[RES_W] ? post_sum : post_sum_red[RES_W-1:0];
-  wire [RES_W-1:0] y_ct = post_diff[RES_W] ? post_diff_red : post_diff[RES_W-1:0];
-  wire [RES_W-1:0] x = post_gs ? k : x_ct;
-  wire [RES_W-1:0] y = post_gs ? prod : y_ct;
+  frs_ntt_addsub u_post (
+      .clk     (clk),
+      .in_a    (kept),
+      .in_b    (prod),
+      .in_q    (post_q),
+      .out_sum (post_sum),
+      .out_diff(post_diff)
+  );
 
-  reg  [RES_W-1:0] wr_data0_reg;
-  reg  [RES_W-1:0] wr_data1_reg;
+  reg [RES_W-1:0] kept_line_reg[0:1];
+  reg [RES_W-1:0] prod_line_reg[0:1];
 
   always @(posedge clk) begin
-    wr_data0_reg <= post_swap ? y : x;
-    wr_data1_reg <= post_swap ? x : y;
+    kept_line_reg[0] <= kept;
+    kept_line_reg[1] <= kept_line_reg[0];
+    prod_line_reg[0] <= prod;
+    prod_line_reg[1] <= prod_line_reg[0];
   end
 
-  assign wr_data0 = wr_data0_reg;
-  assign wr_data1 = wr_data1_reg;
+  // results to the banks of their addresses
+  wire [RES_W-1:0] x = out_gs ? kept_line_reg[1] : post_sum;
+  wire [RES_W-1:0] y = out_gs ? prod_line_reg[1] : post_diff;
+
+  assign wr_data0 = out_swap ? y : x;
+  assign wr_data1 = out_swap ? x : y;
 
 endmodule

@@ -54,11 +54,12 @@ module frs_ntt_xform #(
 
   // pipeline cycles after the issue of a butterfly
   localparam FRONT = 2;
-  localparam RD_AT = FRONT + `FRS_NTT_TW_LAT - 2;
-  localparam PRE_AT = RD_AT + 1;
-  localparam MUL_AT = RD_AT + 2;
+  localparam MUL_AT = FRONT + `FRS_NTT_TW_LAT;
+  localparam RD_AT = MUL_AT - 4;
+  localparam IN_AT = RD_AT + 1;
+  localparam PRE_AT = RD_AT + 2;
   localparam POST_AT = MUL_AT + `FRS_MONT_LAT;
-  localparam WR_AT = POST_AT + 1;
+  localparam WR_AT = POST_AT + 2;
   localparam LINE = WR_AT - FRONT;
 
   // a word written at WR_AT can be read from WR_AT + 1, so a butterfly is
@@ -288,39 +289,43 @@ module frs_ntt_xform #(
   end
 
   // stage taps, entry m of the line is cycle FRONT + 1 + m
-  wire [CTL_W-1:0] rd_ctl;
-  wire [CTL_W-1:0] pre_ctl;
-  wire [CTL_W-1:0] mul_ctl;
-  wire [CTL_W-1:0] post_ctl;
-  wire [CTL_W-1:0] wr_ctl;
+  wire [CTL_W-1:0] tap[FRONT+1:WR_AT];
 
-  assign rd_ctl = {
-    line_fields_reg[(CTL_W-1)*(RD_AT-FRONT-1)+:CTL_W-1], line_valid_reg[RD_AT-FRONT-1]
-  };
-  assign pre_ctl = {
-    line_fields_reg[(CTL_W-1)*(PRE_AT-FRONT-1)+:CTL_W-1], line_valid_reg[PRE_AT-FRONT-1]
-  };
-  assign mul_ctl = {
-    line_fields_reg[(CTL_W-1)*(MUL_AT-FRONT-1)+:CTL_W-1], line_valid_reg[MUL_AT-FRONT-1]
-  };
-  assign post_ctl = {
-    line_fields_reg[(CTL_W-1)*(POST_AT-FRONT-1)+:CTL_W-1], line_valid_reg[POST_AT-FRONT-1]
-  };
-  assign wr_ctl = {
-    line_fields_reg[(CTL_W-1)*(WR_AT-FRONT-1)+:CTL_W-1], line_valid_reg[WR_AT-FRONT-1]
-  };
+  genvar entry;
+  generate
+    for (entry = 0; entry < LINE; entry = entry + 1) begin : g_tap
+      assign tap[FRONT+1+entry] = {
+        line_fields_reg[(CTL_W-1)*entry+:CTL_W-1], line_valid_reg[entry]
+      };
+    end
+  endgenerate
+
+  wire [CTL_W-1:0] rd_ctl = tap[RD_AT];
+  wire [CTL_W-1:0] wr_ctl = tap[WR_AT];
 
   // buffer read
-  assign rd_en = rd_ctl[C_VALID];
+  assign rd_en     = rd_ctl[C_VALID];
   assign rd_region = rd_ctl[C_REGION+:2];
-  assign rd_addr0 = rd_ctl[C_ADDR0+:HALF_W];
-  assign rd_addr1 = rd_ctl[C_ADDR1+:HALF_W];
+  assign rd_addr0  = rd_ctl[C_ADDR0+:HALF_W];
+  assign rd_addr1  = rd_ctl[C_ADDR1+:HALF_W];
 
-  // q of the limb at each stage of the lanes
-  wire [RES_W-1:0] pre_q = pre_ctl[C_BUF] ? buf_q[RES_W+:RES_W] : buf_q[0+:RES_W];
-  wire [RES_W-1:0] mul_q = mul_ctl[C_BUF] ? buf_q[RES_W+:RES_W] : buf_q[0+:RES_W];
-  wire [RES_W-1:0] mul_qinv = mul_ctl[C_BUF] ? buf_qinv[RES_W+:RES_W] : buf_qinv[0+:RES_W];
-  wire [RES_W-1:0] post_q = post_ctl[C_BUF] ? buf_q[RES_W+:RES_W] : buf_q[0+:RES_W];
+  // q of the limb for each step of the lanes, registered once ahead of the
+  // lanes because it fans out to all of them
+  reg [RES_W-1:0] pre_q_reg;
+  reg [RES_W-1:0] mul_q_reg;
+  reg [RES_W-1:0] mul_qinv_reg;
+  reg [RES_W-1:0] post_q_reg;
+
+  wire pre_buf = tap[PRE_AT-1][C_BUF];
+  wire mul_buf = tap[MUL_AT-1][C_BUF];
+  wire post_buf = tap[POST_AT-1][C_BUF];
+
+  always @(posedge clk) begin
+    pre_q_reg    <= pre_buf ? buf_q[RES_W+:RES_W] : buf_q[0+:RES_W];
+    mul_q_reg    <= mul_buf ? buf_q[RES_W+:RES_W] : buf_q[0+:RES_W];
+    mul_qinv_reg <= mul_buf ? buf_qinv[RES_W+:RES_W] : buf_qinv[0+:RES_W];
+    post_q_reg   <= post_buf ? buf_q[RES_W+:RES_W] : buf_q[0+:RES_W];
+  end
 
   // lanes
   genvar lane;
@@ -331,16 +336,16 @@ module frs_ntt_xform #(
           .rst_n    (rst_n),
           .rd_data0 (rd_data0[RES_W*lane+:RES_W]),
           .rd_data1 (rd_data1[RES_W*lane+:RES_W]),
-          .pre_valid(pre_ctl[C_VALID]),
-          .pre_swap (pre_ctl[C_SWAP]),
-          .pre_gs   (pre_ctl[C_GS]),
-          .pre_q    (pre_q),
+          .in_swap  (tap[IN_AT][C_SWAP]),
+          .pre_q    (pre_q_reg),
+          .mul_valid(tap[MUL_AT][C_VALID]),
+          .mul_gs   (tap[MUL_AT][C_GS]),
           .mul_tw   (tw_out),
-          .mul_q    (mul_q),
-          .mul_qinv (mul_qinv),
-          .post_swap(post_ctl[C_SWAP]),
-          .post_gs  (post_ctl[C_GS]),
-          .post_q   (post_q),
+          .mul_q    (mul_q_reg),
+          .mul_qinv (mul_qinv_reg),
+          .post_q   (post_q_reg),
+          .out_gs   (wr_ctl[C_GS]),
+          .out_swap (wr_ctl[C_SWAP]),
           .wr_data0 (wr_data0[RES_W*lane+:RES_W]),
           .wr_data1 (wr_data1[RES_W*lane+:RES_W])
       );
@@ -361,7 +366,7 @@ module frs_ntt_xform #(
 
   assign busy         = run_reg;
   assign active       = run_reg || valid1_reg || valid2_reg || (|line_valid_reg);
-  assign lane_busy    = mul_ctl[C_VALID];
+  assign lane_busy    = tap[MUL_AT][C_VALID];
 
   // the twiddle unit returns a value for every request, so its valid only
   // serves the bound checker

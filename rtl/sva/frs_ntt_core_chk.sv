@@ -3,7 +3,8 @@
 module frs_ntt_core_chk #(
     parameter LOG_N_MAX = 17,
     parameter NUM_LANES = 16,
-    parameter WORD_W    = 9
+    parameter WORD_W    = 9,
+    parameter READ_TO_MUL = 4
 ) (
     input                       clk,
     input                       rst_n,
@@ -242,16 +243,16 @@ module frs_ntt_core_chk #(
     tw_req_valid |-> int'(tw_req_exp) < (2 << int'(job_log_n)))
   else $error("%m: twiddle exponent %0d at logN %0d", tw_req_exp, job_log_n);
 
-  // one butterfly a cycle enters the lanes, two cycles after its read
-  logic [1:0] read_line;
+  // one butterfly a cycle enters the lanes, READ_TO_MUL cycles after its read
+  logic [READ_TO_MUL-1:0] read_line;
 
   always_ff @(posedge clk) begin
     if (!rst_n || stop) read_line <= '0;
-    else read_line <= {read_line[0], xf_rd_en};
+    else read_line <= {read_line[READ_TO_MUL-2:0], xf_rd_en};
   end
 
   a_lane_busy :
-  assert property (@(posedge clk) disable iff (!rst_n || stop) lane_busy == read_line[1])
+  assert property (@(posedge clk) disable iff (!rst_n || stop) lane_busy == read_line[READ_TO_MUL-1])
   else $error("%m: lanes busy out of step with the buffer reads");
 
   // read commands and beats

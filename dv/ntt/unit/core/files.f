@@ -6,6 +6,7 @@ rtl/frs_mul36.v
 rtl/frs_mont_mul.v
 rtl/frs_ntt_twiddle.v
 rtl/frs_ntt_unload.v
+rtl/frs_ntt_addsub.v
 rtl/frs_ntt_lane.v
 rtl/frs_ntt_buf.v
 rtl/frs_ntt_load.v
