@@ -858,3 +858,106 @@ setup treats both buffers as released when the next job starts.
 core_idle is high when the batch queue is empty, no region is in use, the
 transform pipeline is empty, no word is queued for the unload path and
 frs_ntt_unload is idle.
+
+frs_ntt_twiddle
+---------------
+
+Each of the five read copies holds T_lo and T_hi of both table buffers in
+two frs_ram_1r1w arrays, with the buffer in the top address bit. T_lo has
+2^LO_W entries a buffer and T_hi 2^HI_W, where LO_W = ceil((LOG_N_MAX + 1)/2)
+and HI_W = LOG_N_MAX + 1 - LO_W, which is 512 and 512 at the default build. A
+table write is registered once and then written to every T_lo for kind LO, to
+the T_hi of the stage twiddle copy for HI_TW and to the T_hi of the four
+factor copies for HI_FAC. The constants of kind CONST are kept in registers,
+which drive ``buf_q`` and ``buf_qinv`` directly.
+
+A lookup takes exactly ``FRS_NTT_TW_LAT`` cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 0
+     - the exponent is masked to logN + 1 bits and split at h =
+       ceil((logN + 1)/2) into the T_hi and T_lo indices, which are registered
+   * - 1
+     - both arrays are read
+   * - 2
+     - the frs_mont_mul of the copy takes T_hi as a, T_lo as b and the q of
+       the requested buffer
+   * - 14
+     - the Montgomery product is on ``tw_out`` or ``fac_out``
+
+The mask and the split are taken from ``log_n`` in the request cycle, so
+``log_n`` must hold the running job's logN while requests are made. Table
+writes reach the arrays one cycle after ``tbl_we``, and a request must
+therefore come at least one cycle after the write of the entry it reads,
+which the ready handshake of setup gives. ``tbl_ready``, ``tbl_ready_buf``,
+``tbl_release`` and ``tbl_release_buf`` are inputs of the unit only for its
+bound checker, which tracks the readiness of each buffer and requires every
+request to name a ready one. The checker also requires every T_lo and T_hi
+index to be below the job's table size and each output to follow its
+request by exactly ``FRS_NTT_TW_LAT`` cycles.
+
+frs_ntt_unload
+--------------
+
+Pass 2 splits each word into NUM_LANES/4 beats of one segment, lowest lanes
+first, at one beat a cycle. The segment address is ``wr_base + 8 (r N/n + b
+NUM_LANES)``, formed as the bitwise OR of the shifted row and the batch
+column, because the column is below N/n. A pass-2 word is held off until no
+pass-1 tile remains in the unit.
+
+Pass 1 takes a word in NUM_LANES/4 cycles and issues one group of four lanes
+a cycle. A group sends its four exponents to the factor port and enters a
+wait line of ``FRS_NTT_TW_LAT`` stages, so its coefficients reach the four
+frs_mont_mul multipliers together with their factors. Each lane keeps its
+exponent in an 18-bit accumulator. The forward exponent (2r + 1) i2 starts at
+i2 and grows by 2 i2 a word, and the inverse exponent -(2 k1 + 1) r starts at
+0 and grows by the bitwise complement of 2 k1, which equals -(2 k1 + 1)
+modulo 2^18. The twiddle unit reduces the sum modulo 2N.
+
+The corner turn stores element (row r, lane j) of a tile in bank (r + j)
+mod 4 of four frs_ram_1r1w banks, so the four products of a group and the
+four rows of a pass-1 beat each touch every bank once. The tile slot of a
+product is part of the address. A slot is taken by the first group of a tile
+and freed by the read of its last beat, and a slot is read only after the
+last product of its tile has been written. Segments leave in lane order, each
+at ``wr_base + 8 ((b NUM_LANES + j) n + t NUM_LANES)``.
+
+The last product of a tile is written 26 cycles after its last factor
+request, so two slots would leave the fill waiting for most of a tile at 4
+and 8 lanes. The corner turn therefore has 2 + ceil(28/T) slots, where T =
+NUM_LANES^2/4 is the fill and drain time of a tile in cycles, which keeps
+the unload at one beat a cycle while the write engine takes one:
+
+.. list-table::
+   :header-rows: 1
+
+   * - NUM_LANES
+     - T (cycles)
+     - Slots
+     - Corner turn (bits)
+   * - 4
+     - 4
+     - 9
+     - 5,184
+   * - 8
+     - 16
+     - 4
+     - 9,216
+   * - 16
+     - 64
+     - 3
+     - 27,648
+
+Both passes end in one beat stage, where a tile read returns and the address
+is added to ``wr_base``, and a 4-entry frs_fifo. A beat enters the stage only
+when the FIFO has room for it and for the beat already in the stage, so the
+FIFO never refuses a beat and ``wr_*`` are held while ``wr_ready`` is low.
+
+While ``stop`` is high, ``ul_ready`` is high and every word offered is
+dropped. The cycle after ``stop`` is first sampled the unit holds no word,
+product or beat, and ``ul_idle`` is high. A segment can therefore end without
+its last beat, and the write engine discards such a segment.
