@@ -46,6 +46,7 @@ test: test-model test-unit
 
 test-model:
 	$(PYTHON) dv/model/crosscheck.py
+	$(PYTHON) dv/ntt/model/crosscheck.py
 
 test-unit:
 	$(PYTHON) dv/run_tests.py -j $(JOBS) --build $(BUILD)/tests
@@ -54,7 +55,8 @@ test-extra:
 	$(PYTHON) dv/run_tests.py -j $(JOBS) --build $(BUILD)/tests-extra --suite extra
 
 test-long:
-	$(PYTHON) dv/run_tests.py -j $(JOBS) --build $(BUILD)/tests-long --list dv/top/long.list
+	$(PYTHON) dv/run_tests.py -j $(JOBS) --build $(BUILD)/tests-long --list dv/top/long.list \
+	  --list dv/ntt/top/long.list
 
 elab:
 	@set -e; for cfg in $(CONFIGS); do \
