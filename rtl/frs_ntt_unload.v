@@ -55,18 +55,16 @@ module frs_ntt_unload #(
   localparam TW_LAT = `FRS_NTT_TW_LAT;
   localparam MONT_LAT = `FRS_MONT_LAT;
 
-  // A tile takes TILE cycles to fill and as many beats to drain, but its
-  // last product lands PIPE cycles after its last factor request. Two tiles
-  // alone would stall the fill for PIPE cycles per tile, so enough tiles are
-  // kept to cover the multiply path (3 at 16 lanes, 4 at 8, 9 at 4).
+  // a tile fills in TILE cycles, but its last product lands PIPE cycles after
+  // its last factor request; two tiles would stall the fill at 4 and 8 lanes,
+  // so enough slots are kept to cover the factor path (3 at 16 lanes, 4 at 8,
+  // 9 at 4)
   localparam TILE = NUM_LANES * GROUPS;
   localparam ELEM_W = 2 * LANE_W - 2;
   localparam PIPE = TW_LAT + MONT_LAT + 2;
   localparam SLOTS = 2 + (PIPE + TILE - 1) / TILE;
   localparam SLOT_W = $clog2(SLOTS);
   localparam CT_AW = SLOT_W + ELEM_W;
-
-  integer slot;
 
   localparam FIFO_DEPTH = 4;
   localparam FIFO_CNT_W = 3;
@@ -80,6 +78,8 @@ module frs_ntt_unload #(
   localparam integer SLOT_LAST_INT = SLOTS - 1;
   localparam [SLOT_W-1:0] SLOT_LAST = SLOT_LAST_INT[SLOT_W-1:0];
   localparam [FIFO_CNT_W:0] FIFO_SPACE = FIFO_DEPTH;
+
+  integer slot;
 
   // batch geometry: pass-1 length n and pass-2 column count share their log
   reg [3:0] log_cols;
