@@ -574,6 +574,18 @@ module tb_ntt_unload;
     run_pass(1, 0, LOG_N_MAX, 1, 1, 255, 7);
     run_pass(1, 1, LOG_N_MAX, 1, 0, 0, 1);
 
+    // batches of both passes back to back, without waiting for the unit to
+    // drain: pass 2 of limb 0 into pass 1 of limb 1 as the core sends them,
+    // and a pass-2 batch right behind pass-1 tiles, which must wait for them
+    gap_pct      = 0;
+    wr_ready_pct = 75;
+    send_batch(1, 1, LOG_N_MAX, 0, 1, DST_BASE);
+    send_batch(1, 0, LOG_N_MAX, 1, 2, SCR_BASE);
+    send_batch(1, 0, LOG_N_MAX, 1, 3, SCR_BASE);
+    send_batch(1, 1, LOG_N_MAX, 1, 0, DST_BASE + (longint'(8) << LOG_N_MAX));
+    drain("passes back to back");
+    $display("%0d: passes back to back done, %0d words checked", cycle, words_checked);
+
     // inverse at logN 10 over the tables of logN LOG_N_MAX: every
     // exponent must be reduced mod 2N, as stale entries sit above the new tables
     load_tables(0, q_a, frs_ntt_ref_psi(q_a, small_log, 5), small_log, 1);
