@@ -52,6 +52,7 @@ package frs_ntt_tests_pkg;
         "read_rate": test_read_rate();
         "irq": test_irq();
         "perf": test_perf();
+        "checker_selftest": test_checker_selftest();
         default: tb_fail($sformatf("unknown test '%s'", name));
       endcase
     endtask
@@ -958,6 +959,39 @@ package frs_ntt_tests_pkg;
                $sformatf("PERF_LANE_BUSY %0d with %0d job cycles", value, cycles));
       for (int i = 0; i < 3; i++)
         free(jobs[i]);
+    endtask
+
+    // the image and entry checks find a planted difference
+    task test_checker_selftest();
+      frs_ntt_job job = make_job(1, 10, 2);
+      longint unsigned addr;
+      longint unsigned word;
+      int bad;
+      run_job(job);
+
+      addr = job.dst + 8 * (job.n() + 77);
+      word = frs_mem_rd64(addr);
+      frs_mem_wr64(addr, word ^ 64'd1);
+      bad = frs_ntt_m_job_check_dst(job.model, 0, job.limbs, 2);
+      tb_check(bad == 1, $sformatf("a flipped destination bit gives %0d wrong words", bad));
+      bad = frs_ntt_m_job_check_dst(job.model, 1, 1, 2);
+      tb_check(bad >= 1, "a written word of a later limb passes the partial check");
+      frs_mem_wr64(addr, word);
+
+      addr = job.scr + 8 * (job.n() - 1);
+      word = frs_mem_rd64(addr);
+      frs_mem_wr64(addr, word + 1);
+      bad = frs_ntt_m_job_check_scr(job.model, 2);
+      tb_check(bad == 1, $sformatf("a changed scratch word gives %0d wrong words", bad));
+      frs_mem_wr64(addr, word);
+
+      tb_expected_fails = 1;
+      job.want_status = ST_INPUT_RANGE;
+      job.want_limb = 1;
+      check_entry(job);
+      tb_check(tb_expected_fails == 0, "a wrong status passed the entry check");
+      tb_expected_fails = 0;
+      free(job);
     endtask
 
   endclass
