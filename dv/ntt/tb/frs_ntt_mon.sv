@@ -84,7 +84,7 @@ interface frs_ntt_mon (
   longint unsigned scr_b;
   longint unsigned scr_r;
 
-  // pass-2 read rate per limb of the active job
+  // pass-2 read rate per limb of the measured job
   longint unsigned p2_first[64];
   longint unsigned p2_last[64];
   longint unsigned p2_beats[64];
@@ -142,20 +142,21 @@ interface frs_ntt_mon (
     start_job_state();
   endfunction
 
+  // the pass-2 figures stay until the next call, past the end of the job
   function automatic void clear_measures();
     rd_beats_out_max = 0;
     wr_beats_out_max = 0;
+    for (int l = 0; l < 64; l++) begin
+      p2_first[l] = 0;
+      p2_last[l] = 0;
+      p2_beats[l] = 0;
+    end
   endfunction
 
   function automatic void start_job_state();
     scr_aw = 0;
     scr_b = 0;
     scr_r = 0;
-    for (int l = 0; l < 64; l++) begin
-      p2_first[l] = 0;
-      p2_last[l] = 0;
-      p2_beats[l] = 0;
-    end
   endfunction
 
   function automatic int push_job(bit is_inverse, int job_log_n, int job_limbs,

@@ -872,6 +872,8 @@ package frs_ntt_tests_pkg;
       for (int inverse = 0; inverse < 2; inverse++) begin
         frs_ntt_job job = make_job(inverse[0], log_n_max, limbs);
         mem_slow();
+        while (mon.running())
+          @(posedge tb.clk);
         mon.clear_measures();
         run_job(job);
         report_pass2_rate(inverse ? "inverse" : "forward", limbs);
