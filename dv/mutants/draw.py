@@ -17,8 +17,10 @@ COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "test"]
 # every draw stays in this list with its seed, so a rerun repeats it, and a later draw is a new
 # entry with a new seed that only adds rows
 # the test column is the draw's first choice and is kept by hand afterwards
+# a draw takes the lines of one family of files: "frs" for Forsterite-CRT, "ntt" for the
+# four-step NTT block, so a draw of one family reproduces whatever the other holds
 DRAWS = [
-    ("forsterite-crt mutants 1", 15, 15),
+    ("forsterite-crt mutants 1", 15, 15, "frs"),
 ]
 
 UNITS = {
@@ -34,8 +36,20 @@ UNITS = {
     "frs_recon": "recon", "frs_recon_lane": "recon",
     "frs_packer": "packer",
     "frs_fifo": "wrappers", "frs_ram_1r1w": "wrappers", "frs_ram_macro": "wrappers",
+    "frs_ntt_regs": "ntt_ctrl", "frs_ntt_queue": "ntt_ctrl", "frs_ntt_seq": "ntt_ctrl",
+    "frs_ntt_dma_rd": "ntt_dma", "frs_ntt_dma_wr": "ntt_dma",
+    "frs_ntt_setup": "ntt_setup", "frs_ntt_setup_check": "ntt_setup",
+    "frs_ntt_setup_table": "ntt_setup",
+    "frs_ntt_core": "ntt_core", "frs_ntt_load": "ntt_core", "frs_ntt_xform": "ntt_core",
+    "frs_ntt_lane": "ntt_core", "frs_ntt_buf": "ntt_core",
+    "frs_ntt_twiddle": "ntt_unload", "frs_ntt_unload": "ntt_unload",
 }
-TOP_LEVEL = {"frs_top"}
+TOP_LEVEL = {"frs_top", "frs_ntt_top"}
+
+
+def family(module):
+    return "ntt" if module.startswith("frs_ntt_") else "frs"
+
 
 TEST_LISTS = {
     "regs": "dv/unit/regs/tests.list", "queue": "dv/unit/regs/tests.list",
@@ -44,10 +58,23 @@ TEST_LISTS = {
     "intt": "dv/unit/intt/tests.list", "mont": "dv/unit/mont/tests.list",
     "garner": "dv/unit/recon/tests.list", "recon": "dv/unit/recon/tests.list",
     "packer": "dv/unit/recon/tests.list", "wrappers": "dv/unit/wrappers/tests.list",
+    "ntt_ctrl": "dv/ntt/top/tests.list", "ntt_dma": "dv/ntt/top/tests.list",
+    "ntt_setup": "dv/ntt/top/tests.list", "ntt_core": "dv/ntt/top/tests.list",
+    "ntt_unload": "dv/ntt/top/tests.list",
 }
 
 # test of a line: the first rule whose module and line patterns match
 TEST_RULES = [
+    (r"frs_ntt_", r"abort|\bstop\b|drain", "ntt_abort"),
+    (r"frs_ntt_", r"resp|bus_err", "ntt_bus_error"),
+    (r"frs_ntt_", r"range|_lt_|_ge_|high_zero|word_ok", "ntt_input_range"),
+    (r"frs_ntt_", r"irq", "ntt_irq"),
+    (r"frs_ntt_", r"perf|lane_busy|cycles", "ntt_perf"),
+    (r"frs_ntt_(seq|setup)", r"check|fail|psi|\bq_", "ntt_param_checks"),
+    (r"frs_ntt_seq", r"bad|align|over|end_|val_", "ntt_bad_jobs"),
+    (r"frs_ntt_(regs|queue|seq)", r"full|slverr|submit|pop|push|level|count", "ntt_cpl_queue_full"),
+    (r"frs_ntt_(regs|queue)", r"", "ntt_registers"),
+    (r"frs_ntt_", r"", "ntt_random_1"),
     (r"frs_dma_rd", r"\bstop\b", "dma_rd_stop"),
     (r"frs_dma_rd", r"resp|err|range|word_ok|_lt_|_eq_|high_zero", "dma_rd_errors"),
     (r"frs_dma_rd", r"gate|limit|burst_open", "dma_rd_gate"),
@@ -521,12 +548,14 @@ def list_tests(root, rel):
     return names
 
 
-def pool(root):
+def pool(root, files):
     rows = []
     rtl = os.path.join(root, "rtl")
     for name in sorted(os.listdir(rtl)):
         module, ext = os.path.splitext(name)
         if not (name.startswith("frs_") and ext == ".v") or module in TOP_LEVEL:
+            continue
+        if family(module) != files:
             continue
         if module not in UNITS:
             raise ValueError(f"rtl/{name} belongs to no unit: add it to UNITS")
@@ -534,8 +563,8 @@ def pool(root):
     return rows
 
 
-def draw(root, seed, control_rows, data_rows, taken, first_id):
-    lines = pool(root)
+def draw(root, seed, control_rows, data_rows, files, taken, first_id):
+    lines = pool(root, files)
     by_key = {f"{r['file']}:{r['line']}": r for r in lines}
     pool_digest = hashlib.sha256("\n".join(f"{k}\t{by_key[k]['code']}" for k in sorted(by_key))
                                  .encode()).hexdigest()[:16]
@@ -608,9 +637,10 @@ def main():
     differences = 0
     added = []
     first = 1
-    for number, (seed, control_rows, data_rows) in enumerate(DRAWS, 1):
+    for number, (seed, control_rows, data_rows, files) in enumerate(DRAWS, 1):
         earlier = {(r["file"], r["old"]) for r in rows + added if int(r["id"][1:]) < first}
-        drawn, size, pool_digest = draw(args.rtl_root, seed, control_rows, data_rows, earlier, first)
+        drawn, size, pool_digest = draw(args.rtl_root, seed, control_rows, data_rows, files,
+                                        earlier, first)
         note = (f"# draw {number}: seed '{seed}', {control_rows} control and {data_rows} datapath "
                 f"rows from {size} candidate lines, pool {pool_digest}")
         first += control_rows + data_rows
