@@ -236,13 +236,27 @@ package frs_ntt_tests_pkg;
       third.dst = second.dst;
       third.scr = first.scr;
       third.prm = first.prm;
+      longint unsigned rise;
       predict(first);
       predict(second, first.model);
       predict(third, second.model);
+      reg_write(`FRS_NTT_R_IRQ_ENABLE, 1);
       submit(first);
       submit(second);
       submit(third);
-      finish(first);
+
+      // irq rises the cycle after the first entry is written, and the
+      // second job may read only after that
+      wait_cpl();
+      rise = tb.irq_rise_cycle;
+      pop_cpl(first);
+      check_entry(first);
+      check_image(first);
+      while (mon.first_cycle[second.mon % MON_JOBS] == 0)
+        @(posedge tb.clk);
+      tb_check(mon.first_cycle[second.mon % MON_JOBS] + 1 >= rise,
+               $sformatf("second job read in cycle %0d, irq of the first entry rose in cycle %0d",
+                         mon.first_cycle[second.mon % MON_JOBS], rise));
       finish(second);
       check_identity_of(second, first);
       finish(third);
@@ -884,18 +898,24 @@ package frs_ntt_tests_pkg;
         free(job);
       end
 
-      // with no backpressure and a long latency the window is the only limit
+      // with no backpressure and long latencies the windows are the only limit
       begin
         frs_ntt_job job = make_job(0, log_n_max, 1);
         mem.rd_latency = 400;
-        mem.b_latency = 50;
+        mem.b_latency = 1000;
         mem.set_backpressure(0);
+        while (mon.running())
+          @(posedge tb.clk);
         mon.clear_measures();
         run_job(job);
         $display("MEASURE read_beats_in_flight_max %0d_lanes %0d", num_lanes,
                  mon.rd_beats_out_max);
+        $display("MEASURE write_beats_awaiting_b_max %0d_lanes %0d", num_lanes,
+                 mon.wr_beats_out_max);
         tb_check(mon.rd_beats_out_max >= 256,
                  $sformatf("at most %0d read beats in flight, below 256", mon.rd_beats_out_max));
+        tb_check(mon.wr_beats_out_max >= 128,
+                 $sformatf("at most %0d write beats awaiting B, below 128", mon.wr_beats_out_max));
         free(job);
       end
     endtask
