@@ -142,6 +142,24 @@ package frs_ntt_tests_pkg;
       reg_read(`FRS_NTT_R_SUBMIT, value);
       tb_check(value == 0, $sformatf("SUBMIT reads %h", value));
 
+      // a write and a read in the same cycle: the write first
+      begin
+        logic [1:0] resp;
+        axil.write_and_read(`FRS_NTT_R_JOB_TAG, 32'h0000_BEEF, `FRS_NTT_R_JOB_TAG, resp, value);
+        tb_check(resp == 2'd0 && value == 32'h0000_BEEF,
+                 $sformatf("JOB_TAG read with its write reads %h, response %0d", value, resp));
+      end
+
+      // strobes and protection bits are ignored
+      axil.vif.wstrb = 4'h0;
+      axil.vif.awprot = 3'd7;
+      axil.vif.arprot = 3'd7;
+      reg_write(`FRS_NTT_R_JOB_SRC_LO, 32'h1234_5000);
+      reg_expect(`FRS_NTT_R_JOB_SRC_LO, 32'h1234_5000, "JOB_SRC_LO written with no strobe");
+      axil.vif.wstrb = 4'hF;
+      axil.vif.awprot = 3'd0;
+      axil.vif.arprot = 3'd0;
+
       // refused and harmless writes
       reg_write(`FRS_NTT_R_CPL_POP, 0, 2'd2);
       reg_write(`FRS_NTT_R_ABORT, 32'h1234);
