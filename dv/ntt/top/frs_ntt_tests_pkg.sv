@@ -52,6 +52,7 @@ package frs_ntt_tests_pkg;
         "read_rate": test_read_rate();
         "irq": test_irq();
         "perf": test_perf();
+        "checker_selftest": test_checker_selftest();
         default: tb_fail($sformatf("unknown test '%s'", name));
       endcase
     endtask
@@ -140,6 +141,24 @@ package frs_ntt_tests_pkg;
       end
       reg_read(`FRS_NTT_R_SUBMIT, value);
       tb_check(value == 0, $sformatf("SUBMIT reads %h", value));
+
+      // a write and a read in the same cycle: the write first
+      begin
+        logic [1:0] resp;
+        axil.write_and_read(`FRS_NTT_R_JOB_TAG, 32'h0000_BEEF, `FRS_NTT_R_JOB_TAG, resp, value);
+        tb_check(resp == 2'd0 && value == 32'h0000_BEEF,
+                 $sformatf("JOB_TAG read with its write reads %h, response %0d", value, resp));
+      end
+
+      // strobes and protection bits are ignored
+      axil.vif.wstrb = 4'h0;
+      axil.vif.awprot = 3'd7;
+      axil.vif.arprot = 3'd7;
+      reg_write(`FRS_NTT_R_JOB_SRC_LO, 32'h1234_5000);
+      reg_expect(`FRS_NTT_R_JOB_SRC_LO, 32'h1234_5000, "JOB_SRC_LO written with no strobe");
+      axil.vif.wstrb = 4'hF;
+      axil.vif.awprot = 3'd0;
+      axil.vif.arprot = 3'd0;
 
       // refused and harmless writes
       reg_write(`FRS_NTT_R_CPL_POP, 0, 2'd2);
@@ -235,13 +254,27 @@ package frs_ntt_tests_pkg;
       third.dst = second.dst;
       third.scr = first.scr;
       third.prm = first.prm;
+      longint unsigned rise;
       predict(first);
       predict(second, first.model);
       predict(third, second.model);
+      reg_write(`FRS_NTT_R_IRQ_ENABLE, 1);
       submit(first);
       submit(second);
       submit(third);
-      finish(first);
+
+      // irq rises the cycle after the first entry is written, and the
+      // second job may read only after that
+      wait_cpl();
+      rise = tb.irq_rise_cycle;
+      pop_cpl(first);
+      check_entry(first);
+      check_image(first);
+      while (mon.first_cycle[second.mon % MON_JOBS] == 0)
+        @(posedge tb.clk);
+      tb_check(mon.first_cycle[second.mon % MON_JOBS] + 1 >= rise,
+               $sformatf("second job read in cycle %0d, irq of the first entry rose in cycle %0d",
+                         mon.first_cycle[second.mon % MON_JOBS], rise));
       finish(second);
       check_identity_of(second, first);
       finish(third);
@@ -871,6 +904,8 @@ package frs_ntt_tests_pkg;
       for (int inverse = 0; inverse < 2; inverse++) begin
         frs_ntt_job job = make_job(inverse[0], log_n_max, limbs);
         mem_slow();
+        while (mon.running())
+          @(posedge tb.clk);
         mon.clear_measures();
         run_job(job);
         report_pass2_rate(inverse ? "inverse" : "forward", limbs);
@@ -881,18 +916,24 @@ package frs_ntt_tests_pkg;
         free(job);
       end
 
-      // with no backpressure and a long latency the window is the only limit
+      // with no backpressure and long latencies the windows are the only limit
       begin
         frs_ntt_job job = make_job(0, log_n_max, 1);
         mem.rd_latency = 400;
-        mem.b_latency = 50;
+        mem.b_latency = 1000;
         mem.set_backpressure(0);
+        while (mon.running())
+          @(posedge tb.clk);
         mon.clear_measures();
         run_job(job);
         $display("MEASURE read_beats_in_flight_max %0d_lanes %0d", num_lanes,
                  mon.rd_beats_out_max);
+        $display("MEASURE write_beats_awaiting_b_max %0d_lanes %0d", num_lanes,
+                 mon.wr_beats_out_max);
         tb_check(mon.rd_beats_out_max >= 256,
                  $sformatf("at most %0d read beats in flight, below 256", mon.rd_beats_out_max));
+        tb_check(mon.wr_beats_out_max >= 128,
+                 $sformatf("at most %0d write beats awaiting B, below 128", mon.wr_beats_out_max));
         free(job);
       end
     endtask
@@ -958,6 +999,39 @@ package frs_ntt_tests_pkg;
                $sformatf("PERF_LANE_BUSY %0d with %0d job cycles", value, cycles));
       for (int i = 0; i < 3; i++)
         free(jobs[i]);
+    endtask
+
+    // the image and entry checks find a planted difference
+    task test_checker_selftest();
+      frs_ntt_job job = make_job(1, 10, 2);
+      longint unsigned addr;
+      longint unsigned word;
+      int bad;
+      run_job(job);
+
+      addr = job.dst + 8 * (job.n() + 77);
+      word = frs_mem_rd64(addr);
+      frs_mem_wr64(addr, word ^ 64'd1);
+      bad = frs_ntt_m_job_check_dst(job.model, 0, job.limbs, 2);
+      tb_check(bad == 1, $sformatf("a flipped destination bit gives %0d wrong words", bad));
+      bad = frs_ntt_m_job_check_dst(job.model, 1, 1, 2);
+      tb_check(bad >= 1, "a written word of a later limb passes the partial check");
+      frs_mem_wr64(addr, word);
+
+      addr = job.scr + 8 * (job.n() - 1);
+      word = frs_mem_rd64(addr);
+      frs_mem_wr64(addr, word + 1);
+      bad = frs_ntt_m_job_check_scr(job.model, 2);
+      tb_check(bad == 1, $sformatf("a changed scratch word gives %0d wrong words", bad));
+      frs_mem_wr64(addr, word);
+
+      tb_expected_fails = 1;
+      job.want_status = ST_INPUT_RANGE;
+      job.want_limb = 1;
+      check_entry(job);
+      tb_check(tb_expected_fails == 0, "a wrong status passed the entry check");
+      tb_expected_fails = 0;
+      free(job);
     endtask
 
   endclass
