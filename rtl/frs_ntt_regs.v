@@ -253,11 +253,11 @@ module frs_ntt_regs #(
   always @* begin
     rd_value = {DW{1'b0}};
     case (rd_addr_reg)
-      `FRS_NTT_R_ID:      rd_value = `FRS_NTT_ID_VALUE;
-      `FRS_NTT_R_VERSION: rd_value = `FRS_NTT_VERSION_VALUE;
+      `FRS_NTT_R_ID:             rd_value = `FRS_NTT_ID_VALUE;
+      `FRS_NTT_R_VERSION:        rd_value = `FRS_NTT_VERSION_VALUE;
       `FRS_NTT_R_BUILD: begin
-        rd_value[4:0]                  = BUILD_LOG_N;
-        rd_value[BUILD_LANES_LSB+:5]   = BUILD_LANES;
+        rd_value[4:0]                = BUILD_LOG_N;
+        rd_value[BUILD_LANES_LSB+:5] = BUILD_LANES;
       end
       `FRS_NTT_R_STATUS: begin
         rd_value[STATUS_JOBS_LSB+:CNT_W] = jq_level;
@@ -265,19 +265,19 @@ module frs_ntt_regs #(
         rd_value[STATUS_RUN_BIT]         = run_busy;
       end
       `FRS_NTT_R_JOB_CFG: begin
-        rd_value[CFG_INV_BIT]           = job_inverse_reg;
-        rd_value[CFG_LOGN_LSB+:LOGN_W]  = job_log_n_reg;
-        rd_value[CFG_L_LSB+:L_W]        = job_l_reg;
+        rd_value[CFG_INV_BIT]          = job_inverse_reg;
+        rd_value[CFG_LOGN_LSB+:LOGN_W] = job_log_n_reg;
+        rd_value[CFG_L_LSB+:L_W]       = job_l_reg;
       end
-      `FRS_NTT_R_JOB_TAG:    rd_value[TAG_W-1:0] = job_tag_reg;
-      `FRS_NTT_R_JOB_SRC_LO: rd_value = job_src_reg[31:0];
-      `FRS_NTT_R_JOB_SRC_HI: rd_value[HI_W-1:0] = job_src_reg[ADDR_W-1:32];
-      `FRS_NTT_R_JOB_DST_LO: rd_value = job_dst_reg[31:0];
-      `FRS_NTT_R_JOB_DST_HI: rd_value[HI_W-1:0] = job_dst_reg[ADDR_W-1:32];
-      `FRS_NTT_R_JOB_SCR_LO: rd_value = job_scr_reg[31:0];
-      `FRS_NTT_R_JOB_SCR_HI: rd_value[HI_W-1:0] = job_scr_reg[ADDR_W-1:32];
-      `FRS_NTT_R_JOB_PRM_LO: rd_value = job_prm_reg[31:0];
-      `FRS_NTT_R_JOB_PRM_HI: rd_value[HI_W-1:0] = job_prm_reg[ADDR_W-1:32];
+      `FRS_NTT_R_JOB_TAG:        rd_value[TAG_W-1:0] = job_tag_reg;
+      `FRS_NTT_R_JOB_SRC_LO:     rd_value = job_src_reg[31:0];
+      `FRS_NTT_R_JOB_SRC_HI:     rd_value[HI_W-1:0] = job_src_reg[ADDR_W-1:32];
+      `FRS_NTT_R_JOB_DST_LO:     rd_value = job_dst_reg[31:0];
+      `FRS_NTT_R_JOB_DST_HI:     rd_value[HI_W-1:0] = job_dst_reg[ADDR_W-1:32];
+      `FRS_NTT_R_JOB_SCR_LO:     rd_value = job_scr_reg[31:0];
+      `FRS_NTT_R_JOB_SCR_HI:     rd_value[HI_W-1:0] = job_scr_reg[ADDR_W-1:32];
+      `FRS_NTT_R_JOB_PRM_LO:     rd_value = job_prm_reg[31:0];
+      `FRS_NTT_R_JOB_PRM_HI:     rd_value[HI_W-1:0] = job_prm_reg[ADDR_W-1:32];
       `FRS_NTT_R_CPL_INFO: begin
         if (cpl_valid) begin
           rd_value[INFO_TAG_LSB+:TAG_W] = cq_head[`FRS_NTT_C_TAG_LSB+:TAG_W];

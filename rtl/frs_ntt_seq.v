@@ -4,50 +4,50 @@ module frs_ntt_seq #(
     parameter LOG_N_MAX = 17,
     parameter NUM_LANES = 16
 ) (
-    input                               clk,
-    input                               rst_n,
-    input                               jq_empty,
-    input      [ `FRS_NTT_DESC_W-1:0]   jq_head,
-    output                              jq_pop,
-    output                              cq_push,
-    output     [  `FRS_NTT_CPL_W-1:0]   cq_push_entry,
-    input                               cq_full,
-    input                               abort_valid,
-    input      [  `FRS_NTT_TAG_W-1:0]   abort_tag,
-    output                              run_busy,
-    output                              setup_start,
-    output                              setup_inverse,
-    output     [ `FRS_NTT_LOGN_W-1:0]   setup_log_n,
-    output     [    `FRS_NTT_L_W-1:0]   setup_l,
-    output     [ `FRS_NTT_AXI_AW-1:0]   setup_prm_addr,
-    input                               setup_done,
-    input                               setup_fail,
-    input      [ `FRS_NTT_LIMB_W-1:0]   setup_limb,
-    input      [`FRS_NTT_CHECK_W-1:0]   setup_check,
-    input                               setup_idle,
-    output                              stop,
-    output                              bat_valid,
-    input                               bat_ready,
-    output                              bat_inverse,
-    output                              bat_pass,
-    output     [ `FRS_NTT_LOGN_W-1:0]   bat_log_n,
-    output     [ `FRS_NTT_LIMB_W-1:0]   bat_limb,
-    output     [                7:0]    bat_index,
-    output                              bat_last,
-    output     [ `FRS_NTT_AXI_AW-1:0]   bat_rd_base,
-    output     [ `FRS_NTT_AXI_AW-1:0]   bat_wr_base,
-    input                               core_idle,
-    input                               rd_err_valid,
-    input      [`FRS_NTT_STATUS_W-1:0]  rd_err_status,
-    input      [                1:0]    rd_err_resp,
-    input      [ `FRS_NTT_LIMB_W-1:0]   rd_err_limb,
-    input      [`FRS_NTT_PHASE_W-1:0]   rd_err_phase,
-    input                               wr_err_valid,
-    input      [                1:0]    wr_err_resp,
-    input      [ `FRS_NTT_LIMB_W-1:0]   wr_err_limb,
-    input      [`FRS_NTT_PHASE_W-1:0]   wr_err_phase,
-    input                               rd_idle,
-    input                               wr_idle
+    input                          clk,
+    input                          rst_n,
+    input                          jq_empty,
+    input  [  `FRS_NTT_DESC_W-1:0] jq_head,
+    output                         jq_pop,
+    output                         cq_push,
+    output [   `FRS_NTT_CPL_W-1:0] cq_push_entry,
+    input                          cq_full,
+    input                          abort_valid,
+    input  [   `FRS_NTT_TAG_W-1:0] abort_tag,
+    output                         run_busy,
+    output                         setup_start,
+    output                         setup_inverse,
+    output [  `FRS_NTT_LOGN_W-1:0] setup_log_n,
+    output [     `FRS_NTT_L_W-1:0] setup_l,
+    output [  `FRS_NTT_AXI_AW-1:0] setup_prm_addr,
+    input                          setup_done,
+    input                          setup_fail,
+    input  [  `FRS_NTT_LIMB_W-1:0] setup_limb,
+    input  [ `FRS_NTT_CHECK_W-1:0] setup_check,
+    input                          setup_idle,
+    output                         stop,
+    output                         bat_valid,
+    input                          bat_ready,
+    output                         bat_inverse,
+    output                         bat_pass,
+    output [  `FRS_NTT_LOGN_W-1:0] bat_log_n,
+    output [  `FRS_NTT_LIMB_W-1:0] bat_limb,
+    output [                  7:0] bat_index,
+    output                         bat_last,
+    output [  `FRS_NTT_AXI_AW-1:0] bat_rd_base,
+    output [  `FRS_NTT_AXI_AW-1:0] bat_wr_base,
+    input                          core_idle,
+    input                          rd_err_valid,
+    input  [`FRS_NTT_STATUS_W-1:0] rd_err_status,
+    input  [                  1:0] rd_err_resp,
+    input  [  `FRS_NTT_LIMB_W-1:0] rd_err_limb,
+    input  [ `FRS_NTT_PHASE_W-1:0] rd_err_phase,
+    input                          wr_err_valid,
+    input  [                  1:0] wr_err_resp,
+    input  [  `FRS_NTT_LIMB_W-1:0] wr_err_limb,
+    input  [ `FRS_NTT_PHASE_W-1:0] wr_err_phase,
+    input                          rd_idle,
+    input                          wr_idle
 );
 
   localparam ADDR_W = `FRS_NTT_AXI_AW;
@@ -68,7 +68,7 @@ module frs_ntt_seq #(
   localparam [L_W-1:0] L_TOP = `FRS_NTT_L_MAX;
   localparam [CYC_W-1:0] CYC_SAT = {CYC_W{1'b1}};
 
-  // the start cycle and the first counted cycle after it
+  // the pop cycle is counted, so the count is 2 one cycle later
   localparam [CYC_W-1:0] CYC_FIRST = 2;
 
   // job states
@@ -485,32 +485,32 @@ module frs_ntt_seq #(
   // completion entry
   assign cq_push = ((state_reg == ST_DONE) || ((state_reg == ST_STOP) && idle_held)) && !cq_full;
 
-  assign cq_push_entry[`FRS_NTT_C_TAG_LSB+:TAG_W]      = job_tag_reg;
+  assign cq_push_entry[`FRS_NTT_C_TAG_LSB+:TAG_W] = job_tag_reg;
   assign cq_push_entry[`FRS_NTT_C_STATUS_LSB+:STATUS_W] = out_status_reg;
-  assign cq_push_entry[`FRS_NTT_C_LIMB_LSB+:LIMB_W]    = out_limb_reg;
-  assign cq_push_entry[`FRS_NTT_C_PHASE_LSB+:PHASE_W]  = out_phase_reg;
-  assign cq_push_entry[`FRS_NTT_C_CHECK_LSB+:CHECK_W]  = out_check_reg;
-  assign cq_push_entry[`FRS_NTT_C_CHAN_BIT]            = out_chan_reg;
-  assign cq_push_entry[`FRS_NTT_C_RESP_LSB+:2]         = out_resp_reg;
-  assign cq_push_entry[`FRS_NTT_C_CYC_LSB+:CYC_W]      = cycles_reg;
+  assign cq_push_entry[`FRS_NTT_C_LIMB_LSB+:LIMB_W] = out_limb_reg;
+  assign cq_push_entry[`FRS_NTT_C_PHASE_LSB+:PHASE_W] = out_phase_reg;
+  assign cq_push_entry[`FRS_NTT_C_CHECK_LSB+:CHECK_W] = out_check_reg;
+  assign cq_push_entry[`FRS_NTT_C_CHAN_BIT] = out_chan_reg;
+  assign cq_push_entry[`FRS_NTT_C_RESP_LSB+:2] = out_resp_reg;
+  assign cq_push_entry[`FRS_NTT_C_CYC_LSB+:CYC_W] = cycles_reg;
 
   // setup and core commands
-  assign setup_start    = (state_reg == ST_SETUP);
-  assign setup_inverse  = job_inverse_reg;
-  assign setup_log_n    = job_log_n_reg;
-  assign setup_l        = job_l_reg;
+  assign setup_start = (state_reg == ST_SETUP);
+  assign setup_inverse = job_inverse_reg;
+  assign setup_log_n = job_log_n_reg;
+  assign setup_l = job_l_reg;
   assign setup_prm_addr = job_base_reg[A_PRM];
 
-  assign stop           = (state_reg == ST_STOP);
+  assign stop = (state_reg == ST_STOP);
 
-  assign bat_valid      = (state_reg == ST_BATCH);
-  assign bat_inverse    = job_inverse_reg;
-  assign bat_pass       = pass_reg;
-  assign bat_log_n      = job_log_n_reg;
-  assign bat_limb       = limb_reg;
-  assign bat_index      = index_reg;
-  assign bat_last       = pass_end;
-  assign bat_rd_base    = pass_reg ? job_base_reg[A_SCR] : src_limb_reg;
-  assign bat_wr_base    = pass_reg ? dst_limb_reg : job_base_reg[A_SCR];
+  assign bat_valid = (state_reg == ST_BATCH);
+  assign bat_inverse = job_inverse_reg;
+  assign bat_pass = pass_reg;
+  assign bat_log_n = job_log_n_reg;
+  assign bat_limb = limb_reg;
+  assign bat_index = index_reg;
+  assign bat_last = pass_end;
+  assign bat_rd_base = pass_reg ? job_base_reg[A_SCR] : src_limb_reg;
+  assign bat_wr_base = pass_reg ? dst_limb_reg : job_base_reg[A_SCR];
 
 endmodule

@@ -63,29 +63,40 @@ module frs_ntt_regs_chk (
   // master requests held until taken
   a_aw_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(s_axil_awaddr))
+    s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
+      s_axil_awaddr
+  ))
   else $error("%m: AW dropped or changed before awready");
 
   a_w_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(s_axil_wdata))
+    s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
+      s_axil_wdata
+  ))
   else $error("%m: W dropped or changed before wready");
 
   a_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(s_axil_araddr))
+    s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
+      s_axil_araddr
+  ))
   else $error("%m: AR dropped or changed before arready");
 
   // slave outputs held until taken
   a_b_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp))
+    s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ))
   else $error("%m: B dropped or changed before bready");
 
   a_r_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata)
-      && $stable(s_axil_rresp))
+    s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ))
   else $error("%m: R dropped or changed before rready");
 
   a_rresp :
@@ -114,10 +125,10 @@ module frs_ntt_regs_chk (
   else $error("%m: read taken ahead of a complete write");
 
   a_idle_takes :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $past(rst_n) && (writes_open == 2'd0) && (reads_open == 2'd0) && !s_axil_bvalid
-      && !s_axil_rvalid && (s_axil_arvalid || (s_axil_awvalid && s_axil_wvalid))
-      |-> aw_fire || ar_fire)
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && (writes_open == 2'd0) && (reads_open == 2'd0) && !s_axil_bvalid && !s_axil_rvalid &&
+      (s_axil_arvalid || (s_axil_awvalid && s_axil_wvalid)) |-> aw_fire || ar_fire)
   else $error("%m: idle port did not take a transaction");
 
   a_b_after_w :
@@ -140,9 +151,9 @@ module frs_ntt_regs_chk (
   else $error("%m: port active in reset");
 
   a_reset_rise :
-  assert property (@(posedge clk)
-    rst_n && ($past(rst_n) === 1'b0) |-> !s_axil_awready && !s_axil_wready && !s_axil_arready
-      && !irq)
+  assert property (@(posedge clk) rst_n && ($past(
+      rst_n
+  ) === 1'b0) |-> !s_axil_awready && !s_axil_wready && !s_axil_arready && !irq)
   else $error("%m: port ready in the cycle reset rises");
 
   // side effects only in the cycle of a write, and only when allowed
@@ -160,8 +171,11 @@ module frs_ntt_regs_chk (
   else $error("%m: completion popped when empty");
 
   a_irq :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $past(rst_n) |-> irq == $past(!cq_empty && irq_enable))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> irq == $past(
+      !cq_empty && irq_enable
+  ))
   else $error("%m: irq differs from the registered status and enable");
 
 endmodule

@@ -1,33 +1,33 @@
 `include "frs_ntt_defs.vh"
 
 module frs_ntt_seq_chk (
-    input                         clk,
-    input                         rst_n,
-    input                         jq_empty,
-    input                         jq_pop,
-    input [   `FRS_NTT_TAG_W-1:0] head_tag,
-    input                         cq_push,
-    input [   `FRS_NTT_CPL_W-1:0] cq_push_entry,
-    input                         cq_full,
-    input                         run_busy,
-    input                         setup_start,
-    input                         setup_done,
-    input                         setup_fail,
-    input                         setup_idle,
-    input                         stop,
-    input                         bat_valid,
-    input                         bat_ready,
-    input                         bat_inverse,
-    input                         bat_pass,
-    input [  `FRS_NTT_LOGN_W-1:0] bat_log_n,
-    input [  `FRS_NTT_LIMB_W-1:0] bat_limb,
-    input [                  7:0] bat_index,
-    input                         bat_last,
-    input [  `FRS_NTT_AXI_AW-1:0] bat_rd_base,
-    input [  `FRS_NTT_AXI_AW-1:0] bat_wr_base,
-    input                         core_idle,
-    input                         rd_idle,
-    input                         wr_idle
+    input                       clk,
+    input                       rst_n,
+    input                       jq_empty,
+    input                       jq_pop,
+    input [ `FRS_NTT_TAG_W-1:0] head_tag,
+    input                       cq_push,
+    input [ `FRS_NTT_CPL_W-1:0] cq_push_entry,
+    input                       cq_full,
+    input                       run_busy,
+    input                       setup_start,
+    input                       setup_done,
+    input                       setup_fail,
+    input                       setup_idle,
+    input                       stop,
+    input                       bat_valid,
+    input                       bat_ready,
+    input                       bat_inverse,
+    input                       bat_pass,
+    input [`FRS_NTT_LOGN_W-1:0] bat_log_n,
+    input [`FRS_NTT_LIMB_W-1:0] bat_limb,
+    input [                7:0] bat_index,
+    input                       bat_last,
+    input [`FRS_NTT_AXI_AW-1:0] bat_rd_base,
+    input [`FRS_NTT_AXI_AW-1:0] bat_wr_base,
+    input                       core_idle,
+    input                       rd_idle,
+    input                       wr_idle
 );
 
   localparam STATUS_W = `FRS_NTT_STATUS_W;
@@ -110,8 +110,9 @@ module frs_ntt_seq_chk (
 
   a_ok_detail :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cq_push && (push_status == `FRS_NTT_ST_OK || push_status == `FRS_NTT_ST_BAD_JOB
-      || push_status == `FRS_NTT_ST_ABORTED) |-> push_detail == '0)
+    cq_push && (push_status == `FRS_NTT_ST_OK || push_status ==
+  `FRS_NTT_ST_BAD_JOB
+  || push_status == `FRS_NTT_ST_ABORTED) |-> push_detail == '0)
   else $error("%m: detail fields set for status %0d", push_status);
 
   // job barrier and check phase
@@ -136,9 +137,23 @@ module frs_ntt_seq_chk (
   // batch command handshake
   a_bat_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    bat_valid && !bat_ready |=> stop || (bat_valid && $stable(bat_inverse) && $stable(bat_pass)
-      && $stable(bat_log_n) && $stable(bat_limb) && $stable(bat_index) && $stable(bat_last)
-      && $stable(bat_rd_base) && $stable(bat_wr_base)))
+    bat_valid && !bat_ready |=> stop || (bat_valid && $stable(
+      bat_inverse
+  ) && $stable(
+      bat_pass
+  ) && $stable(
+      bat_log_n
+  ) && $stable(
+      bat_limb
+  ) && $stable(
+      bat_index
+  ) && $stable(
+      bat_last
+  ) && $stable(
+      bat_rd_base
+  ) && $stable(
+      bat_wr_base
+  )))
   else $error("%m: batch command dropped or changed before bat_ready");
 
   a_bat_quiet :
@@ -147,8 +162,13 @@ module frs_ntt_seq_chk (
 
   a_bat_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    bat_fire && !bat_last |=> bat_valid |-> bat_index == $past(bat_index) + 8'd1
-      && bat_pass == $past(bat_pass) && bat_limb == $past(bat_limb))
+    bat_fire && !bat_last |=> bat_valid |-> bat_index == $past(
+      bat_index
+  ) + 8'd1 && bat_pass == $past(
+      bat_pass
+  ) && bat_limb == $past(
+      bat_limb
+  ))
   else $error("%m: batch skipped or out of order");
 
   // stop and drain

@@ -3,34 +3,34 @@
 module frs_ntt_top_chk #(
     parameter NUM_LANES = 16
 ) (
-    input                                  clk,
-    input                                  rst_n,
-    input                                  s_axil_awready,
-    input                                  s_axil_wready,
-    input                                  s_axil_arready,
-    input                                  s_axil_bvalid,
-    input                                  s_axil_rvalid,
-    input                                  m_axi_arvalid,
-    input                                  m_axi_rready,
-    input                                  m_axi_awvalid,
-    input                                  m_axi_wvalid,
-    input                                  m_axi_bready,
-    input                                  irq,
-    input                                  jq_push,
-    input                                  jq_pop,
-    input       [`FRS_NTT_QUEUE_CNT_W-1:0] jq_level,
-    input                                  cq_push,
-    input                                  run_busy,
-    input                                  stop,
-    input                                  setup_done,
-    input                                  setup_fail,
-    input                                  rd_cmd_valid,
-    input                                  rd_cmd_ready,
-    input       [    `FRS_NTT_PHASE_W-1:0] rd_cmd_phase,
-    input                                  ld_valid,
-    input       [                     1:0] ld_beat,
-    input                                  wr_valid,
-    input       [    `FRS_NTT_PHASE_W-1:0] wr_phase
+    input                            clk,
+    input                            rst_n,
+    input                            s_axil_awready,
+    input                            s_axil_wready,
+    input                            s_axil_arready,
+    input                            s_axil_bvalid,
+    input                            s_axil_rvalid,
+    input                            m_axi_arvalid,
+    input                            m_axi_rready,
+    input                            m_axi_awvalid,
+    input                            m_axi_wvalid,
+    input                            m_axi_bready,
+    input                            irq,
+    input                            jq_push,
+    input                            jq_pop,
+    input [`FRS_NTT_QUEUE_CNT_W-1:0] jq_level,
+    input                            cq_push,
+    input                            run_busy,
+    input                            stop,
+    input                            setup_done,
+    input                            setup_fail,
+    input                            rd_cmd_valid,
+    input                            rd_cmd_ready,
+    input [    `FRS_NTT_PHASE_W-1:0] rd_cmd_phase,
+    input                            ld_valid,
+    input [                     1:0] ld_beat,
+    input                            wr_valid,
+    input [    `FRS_NTT_PHASE_W-1:0] wr_phase
 );
 
   localparam CNT_W = `FRS_NTT_QUEUE_CNT_W;
@@ -104,8 +104,10 @@ module frs_ntt_top_chk #(
   a_jobs_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
     jobs_owed == {1'b0, jq_level} + (CNT_W + 1)'(job_open))
-  else $error("%m: %0d jobs owed a completion, %0d queued and %0d running", jobs_owed, jq_level,
-                job_open);
+  else
+    $error(
+        "%m: %0d jobs owed a completion, %0d queued and %0d running", jobs_owed, jq_level, job_open
+    );
 
   a_cpl_once :
   assert property (@(posedge clk) disable iff (!rst_n) cq_push |-> job_open && !jq_pop)
@@ -131,10 +133,11 @@ module frs_ntt_top_chk #(
 
   // no transfer in reset or in the cycle it rises
   a_reset_quiet :
-  assert property (@(posedge clk)
-    !rst_n || ($past(rst_n) === 1'b0) |-> !m_axi_arvalid && !m_axi_rready && !m_axi_awvalid
-      && !m_axi_wvalid && !m_axi_bready && !s_axil_awready && !s_axil_wready && !s_axil_arready
-      && !s_axil_bvalid && !s_axil_rvalid && !irq)
+  assert property (@(posedge clk) !rst_n || ($past(
+      rst_n
+  ) === 1'b0) |-> !m_axi_arvalid && !m_axi_rready && !m_axi_awvalid && !m_axi_wvalid &&
+      !m_axi_bready && !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid &&
+      !s_axil_rvalid && !irq)
   else $error("%m: port active in reset or in the cycle it rises");
 
   c_next_limb :
