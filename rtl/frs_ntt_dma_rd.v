@@ -67,7 +67,7 @@ module frs_ntt_dma_rd #(
   localparam [OFFSET_W:0] PAGE_BEATS = 8'd128;
   localparam [LEN_W-1:0] PRM_BURST_MAX = `FRS_NTT_PRM_BURST_MAX;
 
-  // window in beats; a segment is one burst
+  // window in beats, one burst a segment
   localparam SEG_BEATS = NUM_LANES / WORDS;
   localparam WINDOW = `FRS_NTT_RD_WINDOW;
   localparam WINDOW_W = $clog2(WINDOW) + 1;
@@ -88,7 +88,7 @@ module frs_ntt_dma_rd #(
   localparam HEAD_W = LIMB_W + 4;
   localparam SIDE_W = TAG_W - HEAD_W;
 
-  // burst attributes are fixed, and bursts are tracked by their own beat count
+  // inputs the engine does not use
   /* verilator lint_off UNUSEDSIGNAL */
   wire [4:0] unused_addr = prm_cmd_addr[4:0];
   wire [4:0] unused_seg_addr = rd_cmd_addr[4:0];
@@ -212,9 +212,9 @@ module frs_ntt_dma_rd #(
   wire head_done = (r_beat_reg == head_arlen);
   wire tag_pop = r_take && head_done;
 
-  // burst tags: limb and length are needed in the cycle of the beat and sit in
-  // a fifo; the rest is read from a ring a cycle later, which keeps the fifo of
-  // a 4-lane build under the flop-array limit of synthesis
+  // Limb and length of a burst are needed with its beat and sit in a fifo. The
+  // rest of the tag is read from a ring a cycle later, so that the fifo of a
+  // 4-lane build stays under the flop-array limit of synthesis.
   wire [TAG_W-1:0] issue_tag = prm_issue ? prm_tag : seg_tag;
 
   frs_fifo #(
@@ -298,7 +298,7 @@ module frs_ntt_dma_rd #(
     prm_left_reg   <= prm_left_next;
   end
 
-  // read address channel and beats in flight; the sums are formed ahead of
+  // read address channel and beats in flight, with the sums formed ahead of
   // ARREADY and RVALID, which only select one
   wire [WINDOW_W-1:0] inflight_load = inflight_reg + load_beats;
   wire [WINDOW_W-1:0] inflight_load_less = inflight_reg + load_beats - 1'b1;
@@ -344,7 +344,7 @@ module frs_ntt_dma_rd #(
     end
   end
 
-  // capture; q of the head limb is looked up in the same cycle
+  // capture, with q of the head limb looked up in the same cycle
   assign q_limb = head_limb;
 
   always @(posedge clk) begin
@@ -385,7 +385,7 @@ module frs_ntt_dma_rd #(
     s2_phase_reg  <= s1_phase;
   end
 
-  // error report; a beat with an error response is not range checked
+  // error report, without a range check of a beat with an error response
   wire [WORDS-1:0] s2_word_ok = s2_high_zero_reg & (s2_hi_lt_reg | (s2_hi_eq_reg & s2_lo_lt_reg));
   wire s2_bus_bad = s2_resp_reg[1];
   wire s2_range_bad = !s2_param_reg && !s2_bus_bad && !(&s2_word_ok);

@@ -46,7 +46,7 @@ module frs_ntt_dma_wr #(
   localparam integer SEG_LEN_INT = SEG_BEATS - 1;
   localparam [3:0] SEG_AWLEN = SEG_LEN_INT[3:0];
 
-  // beat buffer, 64 beats at every build; pointers carry a wrap bit
+  // beat buffer of 64 beats at every build, pointers with a wrap bit
   localparam BUFFER_DEPTH = 64;
   localparam BUFFER_AW = 6;
   localparam PTR_W = BUFFER_AW + 1;
@@ -108,7 +108,7 @@ module frs_ntt_dma_wr #(
   wire [TAG_W-1:0] tag_head;
   wire [DW-1:0] buffer_data;
 
-  // intake; while stopped every beat is taken and dropped
+  // intake, which takes and drops every beat while stopped
   wire [PTR_W-1:0] used = fill_ptr_reg - read_ptr_reg;
   wire space_ok = (used != BUFFER_FULL) && !seg_full;
   wire fill_take = wr_valid && run_reg && space_ok && !stop;
@@ -132,7 +132,7 @@ module frs_ntt_dma_wr #(
       .level    (seg_level)
   );
 
-  // aw issue once the whole segment is held; a stop drains the unissued ones
+  // aw issue once the whole segment is held, and a drain of the rest on stop
   wire aw_free = !awvalid_reg || m_axi_awready;
   wire aw_load = !seg_empty && aw_free && !tag_full && (outstanding_reg <= WINDOW_LIMIT) && !stop;
   assign seg_pop = aw_load || (stop && !seg_empty);
@@ -155,7 +155,7 @@ module frs_ntt_dma_wr #(
       .rd_data(buffer_data)
   );
 
-  // buffer pointers; a stop gives back the beats of unissued segments
+  // buffer pointers, where a stop gives back the beats of unissued segments
   always @(posedge clk) begin
     if (!rst_n) begin
       fill_ptr_reg  <= {PTR_W{1'b0}};

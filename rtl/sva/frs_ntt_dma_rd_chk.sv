@@ -179,7 +179,7 @@ module frs_ntt_dma_rd_chk #(
       end
       err_read <= pipe_read[1];
 
-      // requests; a segment taken with a parameter command is issued first
+      // requests, where a segment taken with a parameter command is issued first
       if (seg_take) begin
         expect_q.push_back('{1'b0, rd_cmd_region, rd_cmd_word, rd_cmd_limb, rd_cmd_phase,
                            6'(SEG_BEATS)});

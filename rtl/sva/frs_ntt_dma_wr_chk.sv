@@ -143,7 +143,7 @@ module frs_ntt_dma_wr_chk #(
         err_resp_expect <= m_axi_bresp;
       end
 
-      // core beats; the segment is complete on wr_last
+      // core beats, a segment complete on wr_last
       if (fill_beat) begin
         part_q.push_back(wr_data);
         if (wr_last) begin

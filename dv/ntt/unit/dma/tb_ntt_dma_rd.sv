@@ -286,8 +286,8 @@ module tb_ntt_dma_rd;
     prm_cmd_valid = 1'b0;
   endtask
 
-  // commands go back to back; a segment taken with the parameter command is planned first,
-  // as the engine issues it first
+  // commands go back to back, and a segment taken with the parameter command is planned
+  // first because the engine issues it first
   task automatic send_segments(input int count, input int gap_percent);
     int sent = 0;
     bit taken = 1'b0;
@@ -396,7 +396,7 @@ module tb_ntt_dma_rd;
     if (!rd_idle) fail("engine not idle after the drain");
   endtask
 
-  // stop in the middle of traffic; nothing of it may come out afterwards
+  // stop in the middle of traffic, after which nothing of it may come out
   // stop changes half way between the edges, so the drivers see it settled
   task automatic stop_now();
     int waited = 0;

@@ -184,7 +184,7 @@ module tb_ntt_dma_wr;
         taken = 1'b0;
       end
       if (stop) begin
-        // the core drops its segment; the engine takes the beats it still presents
+        // the core drops its segment, and the engine takes the beats still presented
         if (beat > 0) dropped.push_back(seg);
         beat = 0;
         wr_valid = 1'b0;
