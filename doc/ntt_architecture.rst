@@ -488,12 +488,12 @@ the order their commands were taken. One burst can be issued per cycle.
 
 The window is counted in beats, from the cycle a burst enters the AR register
 to the cycle its R beat is accepted. A burst is issued only while the count
-stays at or below 256 beats. A tag is kept for each of up to
-256/(NUM_LANES/4) bursts in flight. Its limb and length, which are needed in the cycle of
-the beat, go into a frs_fifo. Its parameter flag, region, word and phase go
-into a ring in frs_ram_1r1w that is read with the beat, because the whole tag
-in flip-flops would exceed the synthesis limit of 4,096 bits for a flop array
-at 4 lanes. The engine counts the beats of the head burst itself, so RLAST and
+stays at or below 256 beats. A tag is kept for each of up to 256/(NUM_LANES/4)
+bursts in flight. Its limb and length, which are needed in the cycle of the
+beat, go into a frs_fifo. Its parameter flag, region, word and phase go into a
+ring in frs_ram_1r1w that is read with the beat, because the whole tag in
+flip-flops would exceed the synthesis limit of 4,096 bits for a flop array at
+4 lanes. The engine counts the beats of the head burst itself, so RLAST and
 RID are not used. ``m_axi_rready`` is high from the second cycle after reset.
 
 An R beat accepted in cycle t is handled as follows:
@@ -520,10 +520,11 @@ pulse. A failing beat is still delivered to the core or setup, because the
 stop that follows discards whatever it started.
 
 While ``stop`` is high, the parameter splitter and the segment queue are
-cleared, both command readies are low, no burst enters the AR register (a burst already presented
-stays valid until accepted), and R beats are accepted and counted but not
-delivered or checked. ``rd_idle`` is high when no command is held, the AR
-register is empty, no beat is in flight and the beat pipeline is empty.
+cleared, both command readies are low, no burst enters the AR register (a
+burst already presented stays valid until accepted), and R beats are accepted
+and counted but not delivered or checked. ``rd_idle`` is high when no command
+is held, the AR register is empty, no beat is in flight and the beat pipeline
+is empty.
 
 frs_ntt_dma_wr
 --------------
@@ -534,11 +535,11 @@ issue (end of the last segment sent on AW) and read (next beat for W).
 ``wr_ready`` is high while the buffer has room. On ``wr_last`` the segment's
 address, limb and phase enter a frs_fifo of complete segments.
 
-A segment at the head of that FIFO enters the AW register when fewer than 128
-beats minus one segment await their B response. The issue pointer moves past
+A segment at the head of that FIFO enters the AW register while at most
+128 - NUM_LANES/4 beats await their B response. The issue pointer moves past
 the segment in the cycle ``m_axi_awvalid`` rises, and the W side reads the
-buffer from that cycle on, so the first W beat of a burst is presented one
-cycle after its AW. W beats go out back to back in AW order, and WLAST is
+buffer from that cycle on, so the first W beat of a burst is presented at
+least one cycle after its AW. W beats go out back to back in AW order, and WLAST is
 taken from the read pointer, because every burst is exactly one segment. Beats
 awaiting B are counted from the AW register load to the B response, and a tag
 FIFO of 128/(NUM_LANES/4) entries holds the limb and phase of each burst for
