@@ -250,14 +250,13 @@ module frs_ntt_setup_check #(
   end
 
   // slot state of a wave
+  // x holds 2 + q z until the newton steps end, and psi is replaced by psi R mod q
   reg [RW-1:0] q_slot_reg[0:SLOTS-1];
   reg [RW-1:0] psi_slot_reg[0:SLOTS-1];
   reg [RW-1:0] x_slot_reg[0:SLOTS-1];
-  reg [RW-1:0] psim_slot_reg[0:SLOTS-1];
   reg [RW-1:0] r_slot_reg[0:SLOTS-1];
   reg [RW-1:0] rmod_slot_reg[0:SLOTS-1];
   reg [RW-1:0] z_slot_reg[0:SLOTS-1];
-  reg [RW-1:0] u_slot_reg[0:SLOTS-1];
   reg [CHK_W-1:0] chk_slot_reg[0:SLOTS-1];
   reg [SLOTS-1:0] active_reg;
 
@@ -292,7 +291,7 @@ module frs_ntt_setup_check #(
     nt_odd_reg       <= rev_reg[0];
     nt_slot_reg      <= slot_reg;
     nt_a_reg         <= rev_reg[0] ? z_slot_reg[slot_reg] : q_slot_reg[slot_reg];
-    nt_b_reg         <= rev_reg[0] ? u_slot_reg[slot_reg] : z_slot_reg[slot_reg];
+    nt_b_reg         <= rev_reg[0] ? x_slot_reg[slot_reg] : z_slot_reg[slot_reg];
     nt_line_odd_reg  <= {nt_line_odd_reg[MUL_LAT-2:0], nt_odd_reg};
     nt_line_slot_reg <= {nt_line_slot_reg[SLOT_W*(MUL_LAT-1)-1:0], nt_slot_reg};
   end
@@ -388,14 +387,14 @@ module frs_ntt_setup_check #(
       if (nt_odd) begin
         z_slot_reg[nt_slot] <= nt_out_p[RW-1:0];
       end else begin
-        u_slot_reg[nt_slot] <= nt_out_p[RW-1:0] + 36'd2;
+        x_slot_reg[nt_slot] <= nt_out_p[RW-1:0] + 36'd2;
       end
     end
 
     if (mm_out_valid) begin
       x_slot_reg[mm_out_tag[SLOT_W-1:0]] <= mm_out_p;
       if (mm_out_tag[SLOT_W]) begin
-        psim_slot_reg[mm_out_tag[SLOT_W-1:0]] <= mm_out_p;
+        psi_slot_reg[mm_out_tag[SLOT_W-1:0]] <= mm_out_p;
       end
     end
   end
@@ -457,7 +456,7 @@ module frs_ntt_setup_check #(
     st1_x_reg <= x_slot_reg[slot_reg];
     st1_z_reg <= z_slot_reg[slot_reg];
     st1_r_reg <= r_slot_reg[slot_reg];
-    st1_psim_reg <= psim_slot_reg[slot_reg];
+    st1_psim_reg <= psi_slot_reg[slot_reg];
 
     st2_active_reg <= st1_active_reg;
     st2_limb_reg <= st1_limb_reg;
