@@ -51,27 +51,40 @@ module frs_ntt_load #(
   localparam [1:0] BEAT_LAST = BEAT_LAST_INT[1:0];
 
   // row counter and fields of the batch being issued
-  reg                  active_reg;
-  reg  [   WORD_W-1:0] row_reg;
-  reg  [   WORD_W-1:0] row_last_reg;
-  reg  [   LOGN_W-1:0] len_log_reg;
-  reg  [   LOGN_W-1:0] stride_log_reg;
-  reg                  inverse_reg;
-  reg  [          1:0] region_reg;
-  reg  [   LIMB_W-1:0] limb_reg;
-  reg                  pass_reg;
-  reg  [LOG_N_MAX-1:0] column_reg;
-  reg  [       AW-1:0] base_reg;
+  reg                 active_reg;
+  reg [   WORD_W-1:0] row_reg;
+  reg [   WORD_W-1:0] row_last_reg;
+  reg [   LOGN_W-1:0] len_log_reg;
+  reg [   LOGN_W-1:0] stride_log_reg;
+  reg                 inverse_reg;
+  reg [          1:0] region_reg;
+  reg [   LIMB_W-1:0] limb_reg;
+  reg                 pass_reg;
+  reg [LOG_N_MAX-1:0] column_reg;
+  reg [       AW-1:0] base_reg;
 
-  // command register
-  reg                  cmd_valid_reg;
-  reg  [       AW-1:0] cmd_addr_reg;
-  reg  [          1:0] cmd_region_reg;
-  reg  [   WORD_W-1:0] cmd_word_reg;
-  reg  [   LIMB_W-1:0] cmd_limb_reg;
-  reg                  cmd_pass_reg;
+  // the address add is split over two steps: the low OFFSET_W bits in the
+  // row step, the carry into the high bits in the command step
+  localparam HIGH_W = AW - OFFSET_W;
 
-  wire                 cmd_load = active_reg && (!cmd_valid_reg || rd_cmd_ready);
+  reg                 row_valid_reg;
+  reg  [OFFSET_W-1:0] row_low_reg;
+  reg                 row_carry_reg;
+  reg  [  HIGH_W-1:0] row_high_reg;
+  reg  [         1:0] row_region_reg;
+  reg  [  WORD_W-1:0] row_word_reg;
+  reg  [  LIMB_W-1:0] row_limb_reg;
+  reg                 row_pass_reg;
+
+  reg                 cmd_valid_reg;
+  reg  [      AW-1:0] cmd_addr_reg;
+  reg  [         1:0] cmd_region_reg;
+  reg  [  WORD_W-1:0] cmd_word_reg;
+  reg  [  LIMB_W-1:0] cmd_limb_reg;
+  reg                 cmd_pass_reg;
+
+  wire                advance = !cmd_valid_reg || rd_cmd_ready;
+  wire                row_take = active_reg && advance;
 
   function [WORD_W-1:0] reverse;
     input [WORD_W-1:0] value;
@@ -86,7 +99,7 @@ module frs_ntt_load #(
   // segment of row r is at element r N/n + b NUM_LANES
   wire [LOG_N_MAX-1:0] row_element = {{(LOG_N_MAX - WORD_W) {1'b0}}, row_reg} << stride_log_reg;
   wire [ OFFSET_W-1:0] offset = {row_element | column_reg, 3'b000};
-  wire [       AW-1:0] row_addr = base_reg + {{(AW - OFFSET_W) {1'b0}}, offset};
+  wire [   OFFSET_W:0] row_low = {1'b0, base_reg[OFFSET_W-1:0]} + {1'b0, offset};
 
   // the inverse transform takes its input in bit-reversed order
   wire [   WORD_W-1:0] row_reversed = reverse(row_reg) >> (WORD_LOG - len_log_reg);
@@ -97,7 +110,7 @@ module frs_ntt_load #(
       active_reg <= 1'b0;
     end else if (start) begin
       active_reg <= 1'b1;
-    end else if (cmd_load && (row_reg == row_last_reg)) begin
+    end else if (row_take && (row_reg == row_last_reg)) begin
       active_reg <= 1'b0;
     end
   end
@@ -125,28 +138,40 @@ module frs_ntt_load #(
       pass_reg       <= start_pass;
       column_reg     <= {{(LOG_N_MAX - 8) {1'b0}}, start_index} << LANES_LOG;
       base_reg       <= start_rd_base;
-    end else if (cmd_load) begin
+    end else if (row_take) begin
       row_reg <= row_reg + 1'b1;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n || stop) begin
+      row_valid_reg <= 1'b0;
       cmd_valid_reg <= 1'b0;
-    end else if (cmd_load) begin
-      cmd_valid_reg <= 1'b1;
-    end else if (rd_cmd_ready) begin
-      cmd_valid_reg <= 1'b0;
+    end else if (advance) begin
+      row_valid_reg <= active_reg;
+      cmd_valid_reg <= row_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (cmd_load) begin
-      cmd_addr_reg   <= row_addr;
-      cmd_region_reg <= region_reg;
-      cmd_word_reg   <= row_word;
-      cmd_limb_reg   <= limb_reg;
-      cmd_pass_reg   <= pass_reg;
+    if (row_take) begin
+      row_low_reg    <= row_low[OFFSET_W-1:0];
+      row_carry_reg  <= row_low[OFFSET_W];
+      row_high_reg   <= base_reg[AW-1:OFFSET_W];
+      row_region_reg <= region_reg;
+      row_word_reg   <= row_word;
+      row_limb_reg   <= limb_reg;
+      row_pass_reg   <= pass_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance && row_valid_reg) begin
+      cmd_addr_reg   <= {row_high_reg + {{(HIGH_W - 1) {1'b0}}, row_carry_reg}, row_low_reg};
+      cmd_region_reg <= row_region_reg;
+      cmd_word_reg   <= row_word_reg;
+      cmd_limb_reg   <= row_limb_reg;
+      cmd_pass_reg   <= row_pass_reg;
     end
   end
 

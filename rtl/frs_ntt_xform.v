@@ -106,12 +106,18 @@ module frs_ntt_xform #(
   wire [  HALF_W-1:0] low_mask = ~({HALF_W{1'b1}} << span_log);
 
   // data hazard: butterfly c of stage k needs butterfly c + t of stage k-1
-  // (c + t/2 for Gentleman-Sande) written first
-  wire [    WORD_W:0] reach = {2'b00, count_reg} + {1'b0, (gs_reg ? span >> 1 : span)} + 1'b1;
-  wire [    WORD_W:0] stage_size = {2'b00, count_last} + 1'b1;
-  wire [    WORD_W:0] reach_cap = (reach > stage_size) ? stage_size : reach;
-  wire [   CNT_W-1:0] need = base_reg + {{(CNT_W - WORD_W - 1) {1'b0}}, reach_cap};
-  wire                safe = (stage_reg == {LOGN_W{1'b0}}) || (retired_reg >= need);
+  // (c + t/2 for Gentleman-Sande) written first, so it waits until the
+  // retired count reaches need_reg, which counts up from the stage's first
+  // butterfly and stops at the end of the previous stage
+  reg  [   CNT_W-1:0] need_reg;
+  reg  [   CNT_W-1:0] need_cap_reg;
+  reg                 first_reg;
+
+  wire [   CNT_W-1:0] stage_size = {{(CNT_W - HALF_W) {1'b0}}, count_last} + 1'b1;
+  wire [   CNT_W-1:0] base_next = first_reg ? {CNT_W{1'b0}} : base_reg + stage_size;
+  wire [  WORD_W-1:0] reach_next = gs_reg ? span : span >> 1;
+  wire [   CNT_W-1:0] need_next = base_next + {{(CNT_W - WORD_W) {1'b0}}, reach_next} + 1'b1;
+  wire                safe = first_reg || (retired_reg >= need_reg);
 
   wire                issue = run_reg && safe;
   wire                stage_end = (count_reg == count_last);
@@ -129,17 +135,20 @@ module frs_ntt_xform #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      region_reg  <= 2'd0;
-      log_n_reg   <= {LOGN_W{1'b0}};
-      len_log_reg <= {LOGN_W{1'b0}};
-      gs_reg      <= 1'b0;
-      nega_reg    <= 1'b0;
-      buf_reg     <= 1'b0;
-      release_reg <= 1'b0;
-      parity_reg  <= 1'b0;
-      stage_reg   <= {LOGN_W{1'b0}};
-      count_reg   <= {HALF_W{1'b0}};
-      base_reg    <= {CNT_W{1'b0}};
+      region_reg   <= 2'd0;
+      log_n_reg    <= {LOGN_W{1'b0}};
+      len_log_reg  <= {LOGN_W{1'b0}};
+      gs_reg       <= 1'b0;
+      nega_reg     <= 1'b0;
+      buf_reg      <= 1'b0;
+      release_reg  <= 1'b0;
+      parity_reg   <= 1'b0;
+      stage_reg    <= {LOGN_W{1'b0}};
+      count_reg    <= {HALF_W{1'b0}};
+      base_reg     <= {CNT_W{1'b0}};
+      need_reg     <= {CNT_W{1'b0}};
+      need_cap_reg <= {CNT_W{1'b0}};
+      first_reg    <= 1'b1;
     end else if (start && !run_reg) begin
       region_reg  <= start_region;
       log_n_reg   <= start_log_n;
@@ -152,15 +161,20 @@ module frs_ntt_xform #(
       stage_reg   <= {LOGN_W{1'b0}};
       count_reg   <= {HALF_W{1'b0}};
       base_reg    <= {CNT_W{1'b0}};
+      first_reg   <= 1'b1;
     end else if (issue) begin
       if (stage_end) begin
-        count_reg <= {HALF_W{1'b0}};
-        stage_reg <= stage_reg + 1'b1;
-        if (stage_reg != {LOGN_W{1'b0}}) begin
-          base_reg <= base_reg + {{(CNT_W - WORD_W - 1) {1'b0}}, stage_size};
-        end
+        count_reg    <= {HALF_W{1'b0}};
+        stage_reg    <= stage_reg + 1'b1;
+        first_reg    <= 1'b0;
+        base_reg     <= base_next;
+        need_reg     <= need_next;
+        need_cap_reg <= base_next + stage_size;
       end else begin
         count_reg <= count_reg + 1'b1;
+        if (need_reg != need_cap_reg) begin
+          need_reg <= need_reg + 1'b1;
+        end
       end
     end
   end
