@@ -228,8 +228,21 @@ module tb_ntt_top #(
       test.seed_base = seed;
     frs_mem_clear();
     test.mem_setup();
-    test.reset_dut(16);
-    test.run(name);
+
+    // several tests separated by commas run one after another, each from reset
+    begin
+      string part = "";
+      for (int i = 0; i <= name.len(); i++)
+        if (i == name.len() || name[i] == ",") begin
+          $display("%0d: running %s", tb.cycle, part);
+          test.mon.clear();
+          test.reset_dut(16);
+          test.run(part);
+          part = "";
+        end else begin
+          part = {part, string'(name[i])};
+        end
+    end
     tb_finish_report();
     $finish;
   end
