@@ -231,7 +231,7 @@ module tb_ntt_top #(
 
     // several tests separated by commas run one after another, each from reset
     begin
-      string part = "";
+      string part;
       for (int i = 0; i <= name.len(); i++)
         if (i == name.len() || name[i] == ",") begin
           $display("%0d: running %s", tb.cycle, part);

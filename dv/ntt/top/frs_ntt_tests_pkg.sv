@@ -242,6 +242,7 @@ package frs_ntt_tests_pkg;
 
     // the second job reads what the first writes, submitted before the first ends
     task test_chain();
+      longint unsigned irq_rise;
       frs_ntt_job first = make_job(0, 11 > log_n_max ? log_n_max : 11, 4);
       frs_ntt_job second = new_job(1, first.log_n, 4);
       frs_ntt_job third = new_job(0, first.log_n, 4);
@@ -254,7 +255,6 @@ package frs_ntt_tests_pkg;
       third.dst = second.dst;
       third.scr = first.scr;
       third.prm = first.prm;
-      longint unsigned rise;
       predict(first);
       predict(second, first.model);
       predict(third, second.model);
@@ -266,15 +266,15 @@ package frs_ntt_tests_pkg;
       // irq rises the cycle after the first entry is written, and the
       // second job may read only after that
       wait_cpl();
-      rise = tb.irq_rise_cycle;
+      irq_rise = tb.irq_rise_cycle;
       pop_cpl(first);
       check_entry(first);
       check_image(first);
       while (mon.first_cycle[second.mon % MON_JOBS] == 0)
         @(posedge tb.clk);
-      tb_check(mon.first_cycle[second.mon % MON_JOBS] + 1 >= rise,
+      tb_check(mon.first_cycle[second.mon % MON_JOBS] + 1 >= irq_rise,
                $sformatf("second job read in cycle %0d, irq of the first entry rose in cycle %0d",
-                         mon.first_cycle[second.mon % MON_JOBS], rise));
+                         mon.first_cycle[second.mon % MON_JOBS], irq_rise));
       finish(second);
       check_identity_of(second, first);
       finish(third);
