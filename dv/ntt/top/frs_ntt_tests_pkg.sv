@@ -859,17 +859,19 @@ package frs_ntt_tests_pkg;
       free(short_fwd);
     endtask
 
-    // pass-2 read rate of each limb of the last job
-    function void report_pass2_rate(string tag, int limbs);
+    // pass-2 read rate over the limbs of the job, every pass-2 beat counted
+    function void report_pass2_rate(string tag, frs_ntt_job job);
       longint unsigned beats = 0;
       longint unsigned span = 0;
-      for (int l = 0; l < limbs; l++)
+      for (int l = 0; l < job.limbs; l++)
         if (mon.p2_last[l] >= mon.p2_first[l] && mon.p2_beats[l] > 0) begin
           beats += mon.p2_beats[l];
           span += mon.p2_last[l] - mon.p2_first[l] + 1;
         end
       $display("MEASURE pass2_read_rate %s %0d_lanes %.3f beats_per_cycle (%0d beats in %0d cycles)",
                tag, num_lanes, ratio(beats, span), beats, span);
+      tb_check(beats == job.n() / 4 * longint'(job.limbs) && span > 0,
+               $sformatf("pass-2 read rate not measured: %0d beats in %0d cycles", beats, span));
     endfunction
 
     // throughput at 200-cycle read latency and 25% random ready and valid low
@@ -886,7 +888,7 @@ package frs_ntt_tests_pkg;
       wait_cpl();
       pop_cpl(job);
       check_entry(job);
-      report_pass2_rate(inverse ? "inverse" : "forward", limbs);
+      report_pass2_rate(inverse ? "inverse" : "forward", job);
       $display("MEASURE read_beats_in_flight_max %0d write_beats_awaiting_b_max %0d",
                mon.rd_beats_out_max, mon.wr_beats_out_max);
       check_image(job);
@@ -908,7 +910,7 @@ package frs_ntt_tests_pkg;
           @(posedge tb.clk);
         mon.clear_measures();
         run_job(job);
-        report_pass2_rate(inverse ? "inverse" : "forward", limbs);
+        report_pass2_rate(inverse ? "inverse" : "forward", job);
         $display("MEASURE read_rate %s %0d_lanes %.3f beats_per_cycle",
                  inverse ? "inverse" : "forward", num_lanes,
                  ratio(mon_count("r", job.mon), mon_count("last", job.mon) -
