@@ -242,6 +242,7 @@ package frs_ntt_tests_pkg;
 
     // the second job reads what the first writes, submitted before the first ends
     task test_chain();
+      longint unsigned irq_rise;
       frs_ntt_job first = make_job(0, 11 > log_n_max ? log_n_max : 11, 4);
       frs_ntt_job second = new_job(1, first.log_n, 4);
       frs_ntt_job third = new_job(0, first.log_n, 4);
@@ -254,7 +255,6 @@ package frs_ntt_tests_pkg;
       third.dst = second.dst;
       third.scr = first.scr;
       third.prm = first.prm;
-      longint unsigned rise;
       predict(first);
       predict(second, first.model);
       predict(third, second.model);
@@ -266,15 +266,15 @@ package frs_ntt_tests_pkg;
       // irq rises the cycle after the first entry is written, and the
       // second job may read only after that
       wait_cpl();
-      rise = tb.irq_rise_cycle;
+      irq_rise = tb.irq_rise_cycle;
       pop_cpl(first);
       check_entry(first);
       check_image(first);
       while (mon.first_cycle[second.mon % MON_JOBS] == 0)
         @(posedge tb.clk);
-      tb_check(mon.first_cycle[second.mon % MON_JOBS] + 1 >= rise,
+      tb_check(mon.first_cycle[second.mon % MON_JOBS] + 1 >= irq_rise,
                $sformatf("second job read in cycle %0d, irq of the first entry rose in cycle %0d",
-                         mon.first_cycle[second.mon % MON_JOBS], rise));
+                         mon.first_cycle[second.mon % MON_JOBS], irq_rise));
       finish(second);
       check_identity_of(second, first);
       finish(third);
@@ -859,17 +859,19 @@ package frs_ntt_tests_pkg;
       free(short_fwd);
     endtask
 
-    // pass-2 read rate of each limb of the last job
-    function void report_pass2_rate(string tag, int limbs);
+    // pass-2 read rate over the limbs of the job, every pass-2 beat counted
+    function void report_pass2_rate(string tag, frs_ntt_job job);
       longint unsigned beats = 0;
       longint unsigned span = 0;
-      for (int l = 0; l < limbs; l++)
+      for (int l = 0; l < job.limbs; l++)
         if (mon.p2_last[l] >= mon.p2_first[l] && mon.p2_beats[l] > 0) begin
           beats += mon.p2_beats[l];
           span += mon.p2_last[l] - mon.p2_first[l] + 1;
         end
       $display("MEASURE pass2_read_rate %s %0d_lanes %.3f beats_per_cycle (%0d beats in %0d cycles)",
                tag, num_lanes, ratio(beats, span), beats, span);
+      tb_check(beats == job.n() / 4 * longint'(job.limbs) && span > 0,
+               $sformatf("pass-2 read rate not measured: %0d beats in %0d cycles", beats, span));
     endfunction
 
     // throughput at 200-cycle read latency and 25% random ready and valid low
@@ -886,7 +888,7 @@ package frs_ntt_tests_pkg;
       wait_cpl();
       pop_cpl(job);
       check_entry(job);
-      report_pass2_rate(inverse ? "inverse" : "forward", limbs);
+      report_pass2_rate(inverse ? "inverse" : "forward", job);
       $display("MEASURE read_beats_in_flight_max %0d write_beats_awaiting_b_max %0d",
                mon.rd_beats_out_max, mon.wr_beats_out_max);
       check_image(job);
@@ -908,7 +910,7 @@ package frs_ntt_tests_pkg;
           @(posedge tb.clk);
         mon.clear_measures();
         run_job(job);
-        report_pass2_rate(inverse ? "inverse" : "forward", limbs);
+        report_pass2_rate(inverse ? "inverse" : "forward", job);
         $display("MEASURE read_rate %s %0d_lanes %.3f beats_per_cycle",
                  inverse ? "inverse" : "forward", num_lanes,
                  ratio(mon_count("r", job.mon), mon_count("last", job.mon) -
