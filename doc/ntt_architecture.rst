@@ -474,3 +474,497 @@ job before the completion of the previous one), the table index below the
 job's table size, the bank-conflict freedom of the lane buffer, the region
 ownership (no load into a region that has not been unloaded) and the
 corner-turn handshake.
+
+frs_ntt_regs
+------------
+
+The register port runs the Forsterite-CRT transaction sequence with four
+states: idle, write response, read decode and read response. The port is
+closed while ``rst_n`` is low and in the cycle it rises, because a flip-flop
+that follows ``rst_n`` gates the ready outputs. A write has its side effect
+(job push, completion pop, abort pulse or staging update) in the cycle of
+its handshake, and the response is registered in the same cycle. A read
+registers its word address and selects the value in the decode cycle, the
+cycle after ``arready``, and presents it in the cycle after that.
+
+SUBMIT is refused whenever the job queue holds 8 jobs, even in a cycle in
+which the sequencer takes the head. The four performance counters are plain
+32-bit incrementers enabled by ``run_busy``, the R and W beats at the
+``m_axi`` port and ``lane_busy``. ``irq`` is a flip-flop of IRQ_STATUS AND
+IRQ_ENABLE.
+
+frs_ntt_queue
+-------------
+
+The job queue and the completion queue are two ``frs_fifo`` instances of 8
+entries, with the descriptor and completion layouts of ``frs_ntt_defs.vh``.
+The head of each queue is read combinationally from the FIFO storage.
+
+frs_ntt_seq
+-----------
+
+The sequencer is one state machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Action
+   * - IDLE
+     - pops the head job when the queue is not empty and captures its
+       descriptor
+   * - VAL_SIZE
+     - logN, L and alignment checks, area sizes, batch counts of both passes
+   * - VAL_END_LO, VAL_END_HI
+     - area ends as 41-bit sums, low 20 bits first and the carry into the
+       high bits in the next cycle
+   * - VAL_CMP
+     - every area begin compared with every area end, in 21-bit and 20-bit
+       halves, and the ends compared with 2^40
+   * - VAL_DECIDE
+     - overlap of each pair, BAD_JOB or the check phase
+   * - SETUP, CHECK
+     - ``setup_start`` pulse, then wait for ``setup_done``
+   * - BATCH
+     - one batch command a handshake, limb, pass and index counters
+   * - BARRIER
+     - after the last pass-1 batch of a limb, waits for the pass barrier
+   * - FINISH
+     - after the last batch of the job, waits for every unit to be idle
+   * - STOP
+     - ``stop`` high until every unit is idle, then the completion
+   * - DONE
+     - the entry of an ended job waits for room in the completion queue
+
+A BAD_JOB completion is therefore written in the sixth cycle after the pop,
+with a cycle count of 7. The batch counters step through the indices of a
+pass and flip the pass on the last one. The limb bases of the source and
+destination are advanced by 8N on the last pass-2 batch, so the next limb's
+pass-1 commands follow without a wait. The barrier and drain conditions must
+hold in two consecutive cycles of the waiting state, which tolerates a unit
+whose idle output lags its last handshake by a cycle.
+
+The first error of a job is captured with its detail in the order R error
+(INPUT_RANGE or BUS_ERROR, reported by the read engine), B error, ABORT and a
+failed check phase. A failed check phase raises ``stop`` like any other
+error. An ABORT is matched against the queue head in the cycle of the pop
+and against the captured tag afterwards. It has no effect once the job has
+ended and only waits for a completion slot (DONE, or STOP after the units
+are idle and the error is known).
+
+The cycle count is loaded with 2 at the pop and incremented, saturating,
+every cycle of the job, so the entry holds the number of cycles from the
+pop to the completion write with both counted. This is the same number that
+PERF_CYCLES gains for the job.
+
+frs_ntt_top
+-----------
+
+The top instantiates the units and connects them by the interface tables
+above. A flip-flop that follows ``rst_n`` opens the memory port in the first
+cycle after reset is sampled high. Until then the valid and ready outputs on
+``m_axi`` are forced low, and the ready and valid inputs are hidden from the
+engines, so neither side sees a transfer. PERF_RD_BEATS and PERF_WR_BEATS
+count the R and W handshakes at the port.
+
+frs_ntt_dma_rd
+--------------
+
+The read engine has a single AR register shared by the two command sources.
+Segment commands are taken into a two-entry queue whose ready depends on
+registers only, and move to the AR register in order. The parameter command
+is held in a splitter that cuts it into bursts of at most 16 beats, each
+ending at or before the next 4 KiB boundary. It issues once the segment queue
+is empty, and ``rd_cmd_ready`` is low while it is held, so bursts leave in
+the order their commands were taken. One burst can be issued per cycle.
+
+The window is counted in beats, from the cycle a burst enters the AR register
+to the cycle its R beat is accepted. A burst is issued only while the count
+stays at or below 256 beats. A tag is kept for each of up to 256/(NUM_LANES/4)
+bursts in flight. Its limb and length, which are needed in the cycle of the
+beat, go into a frs_fifo. Its parameter flag, region, word and phase go into a
+ring in frs_ram_1r1w that is read with the beat, because the whole tag in
+flip-flops would exceed the synthesis limit of 4,096 bits for a flop array at
+4 lanes. The engine counts the beats of the head burst itself, so RLAST and
+RID are not used. ``m_axi_rready`` is high from the second cycle after reset.
+
+An R beat accepted in cycle t is handled as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - t
+     - ``q_limb`` is the limb of the head tag
+   * - t + 1
+     - beat captured, 18-bit halves of each word compared with ``q_value``
+   * - t + 2
+     - ``ld_valid`` or ``prm_valid`` with the beat
+   * - t + 3
+     - ``rd_err_valid`` if the beat failed
+
+A beat with a SLVERR or DECERR response is reported as BUS_ERROR with that
+response and is not range checked. A segment beat with any word that has a
+bit of 63:36 set or a value of at least q is reported as INPUT_RANGE. A
+parameter burst reports limb 0 and phase 0. Every failing beat gives its own
+pulse. A failing beat is still delivered to the core or setup, because the
+stop that follows discards whatever it started.
+
+While ``stop`` is high, the parameter splitter and the segment queue are
+cleared, both command readies are low, no burst enters the AR register (a
+burst already presented stays valid until accepted), and R beats are accepted
+and counted but not delivered or checked. ``rd_idle`` is high when no command
+is held, the AR register is empty, no beat is in flight and the beat pipeline
+is empty.
+
+frs_ntt_dma_wr
+--------------
+
+The write engine holds beats in a 64-beat frs_ram_1r1w buffer at every build,
+addressed by three pointers with a wrap bit: fill (next beat from the core),
+issue (end of the last segment sent on AW) and read (next beat for W).
+``wr_ready`` is high while the buffer has room. On ``wr_last`` the segment's
+address, limb and phase enter a frs_fifo of complete segments.
+
+A segment at the head of that FIFO enters the AW register while at most
+128 - NUM_LANES/4 beats await their B response. The issue pointer moves past
+the segment in the cycle ``m_axi_awvalid`` rises, and the W side reads the
+buffer from that cycle on, so the first W beat of a burst is presented at
+least one cycle after its AW. W beats go out back to back in AW order, and WLAST is
+taken from the read pointer, because every burst is exactly one segment. Beats
+awaiting B are counted from the AW register load to the B response, and a tag
+FIFO of 128/(NUM_LANES/4) entries holds the limb and phase of each burst for
+the error report. ``wr_err_valid`` follows a SLVERR or DECERR response by one
+cycle and is not gated by ``stop``.
+
+While ``stop`` is high, ``wr_ready`` is high and the beats taken are dropped,
+the fill pointer returns to the issue pointer, and the segment FIFO is emptied
+one entry a cycle, so segments without an AW, including a partly pushed one,
+are discarded. Bursts already on AW send their W beats and collect their
+responses. ``wr_idle`` is high when the buffer is empty, the segment FIFO is
+empty, no AW or W is presented and no burst awaits its response.
+
+The unit benches in ``dv/ntt/unit/dma`` run both engines against the memory
+model of Forsterite-CRT at each NUM_LANES. Their window tests check that the
+read engine reaches 256 beats in flight under a 400-cycle read latency and
+that the write engine reaches 128 beats awaiting B under a 200-cycle response
+latency.
+
+frs_ntt_setup
+-------------
+
+frs_ntt_setup contains the check unit frs_ntt_setup_check, a constant RAM of
+64 words and the table unit frs_ntt_setup_table. The check unit writes one
+constant word per limb during the check phase, and the table unit reads the
+word of each limb when it builds that limb's tables.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant word bits
+     - Value
+   * - 35:0
+     - q
+   * - 71:36
+     - -q^-1 mod 2^36
+   * - 107:72
+     - R^2 mod q
+   * - 143:108
+     - psi R mod q
+   * - 179:144
+     - N^-1 = q - (q - 1)/N
+
+Check phase
+~~~~~~~~~~~
+
+The parameter beats are stored as they arrive in a beat RAM of 32 words, and
+q of both limbs of a beat is also written into 64 flops that serve the
+registered ``q_value`` lookup. When the last beat has arrived, the limbs are
+checked in waves of 16, one limb per slot. Checks 1 to 4 are evaluated as a
+limb is loaded into its slot. A wave then runs in revolutions of 16 cycles, in
+which every slot issues one operation in its own cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Revolution
+     - Operation of a slot
+   * - 0 to 7
+     - Newton step z <- z (2 + q z) mod 2^36 from z = -q on frs_mul36, two
+       products a step, giving -q^-1 mod 2^36
+   * - 8
+     - psi R mod q as the Montgomery product of psi and R^2 mod q
+   * - 9 to 8 + logN
+     - Montgomery squaring, giving psi^N R mod q
+   * - 9 + logN
+     - order check and write of the constant word
+
+R^2 mod q is computed in the first 72 cycles of a wave by doubling with a
+conditional subtraction, one subtractor per slot, and R mod q is kept from
+step 36. The order check compares psi^N R mod q with q - (R mod q), the
+Montgomery form of -1. A limb that failed one of the first four checks, or a
+slot past L, issues no Montgomery operation, because the multiplier requires
+an odd q above 2 and operands below q. Its later checks are never reported.
+The limbs leave the store pipeline in order, so the first failure seen is the
+lowest failing limb with its lowest failing check. A wave takes
+16 (10 + logN) + 13 cycles, so the check phase of 64 limbs at logN = 17 ends
+about 1,800 cycles after the last parameter beat.
+
+Table builds
+~~~~~~~~~~~~
+
+The table unit builds the limbs in order after a successful check phase. Each
+build has two Montgomery multipliers. The side multiplier runs a fixed
+program, each operation issued in order once both operands are valid:
+
+1. R mod q and N^-1 R mod q.
+2. The squarings psi^(2^k) R mod q for k = 1 to h + 4.
+3. The seeds b^j R mod q for j < 16 of the LO table (b = psi) and of the HI
+   tables (b = psi^(2^h)), interleaved with the squarings that they need.
+4. The HI_FAC seeds, the HI seeds times N^-1 R mod q for an inverse job or
+   times R mod q for a forward job. They overwrite the LO seeds, so they wait
+   until the LO run has read those.
+
+The chain multiplier computes 16 chains, one in each slot of a loop of 16
+cycles (the 12 cycles of the multiplier and four registers). A run writes one
+table. Its first pass multiplies the seeds by R mod q, and every later pass
+multiplies the value of the slot by b^16, so entry 16 i + c leaves slot c in
+pass i. The LO, HI_TW and HI_FAC runs follow each other without a gap once
+their seeds are valid, and each entry is written as it leaves the multiplier.
+The two CONST entries are written first. ``tbl_ready`` follows the last write
+by one cycle.
+
+The side program of a limb runs while its buffer is still held by the core,
+so a build ends 16 cycles plus one cycle a table entry after the release of
+its buffer (146 cycles at logN = 10 and 1,554 at logN = 17). When the buffer
+is already free, the program adds about 70 cycles.
+
+Stop
+~~~~
+
+While ``stop`` is high both units return to idle, the parameter command is
+withdrawn, beats are ignored, and no table write or ``tbl_ready`` is made.
+``setup_idle`` stays low for 24 cycles after a stop that found a unit busy,
+so that no operation of the abandoned job is still in a multiplier when the
+next job starts.
+
+frs_ntt_core
+------------
+
+The core holds a 4-entry batch queue and a lane buffer of three regions. A
+batch command takes the next region in turn when that region is free, and the
+region then passes through the load, the transform and the unload in that
+order. The load of one batch, the transform of the batch before it and the
+unload of the one before that run at the same time, on different regions, so
+batches of both passes and of successive limbs follow each other without a
+drain. A region becomes free in the cycle after the unload has read its last
+word.
+
+A region holds 2^WORD_W words of NUM_LANES residues, lane j in bits 36 j + 35
+to 36 j, and is split into two banks of frs_ram_1r1w. Word w is placed in
+bank parity(w) at address w >> 1. The two operands of a butterfly differ in
+exactly one address bit, so they always lie in different banks, and every
+bank sees at most one read and one write a cycle. The load writes and the
+unload reads one whole word a cycle.
+
+Load
+~~~~
+
+frs_ntt_load issues the n segment reads of a batch in row order and assembles
+the NUM_LANES/4 beats of each segment (bits 35:0 of every 64-bit word) into
+one word. The beats of one segment must arrive in order and must not be
+interleaved with another segment. An inverse batch is written to word
+bitrev(r) for row r, because the inverse transform takes its input in
+bit-reversed order. A forward batch is written to word r.
+
+Transform
+~~~~~~~~~
+
+frs_ntt_xform runs the log2(n) stages of a batch, n/2 butterflies a stage,
+one butterfly a cycle on all lanes. Stages are indexed s = 0 to log2(n) - 1
+with half-span t = n 2^-(s+1). Butterfly c of stage s uses the words c with a
+0 and with a 1 inserted at bit log2(t), and block i = c >> log2(t).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Direction
+     - Butterfly
+     - Stage order
+     - Exponent of psi
+   * - forward
+     - Cooley-Tukey, (u + w v, u - w v)
+     - s = 0 first
+     - 2^(logN-1-s) (2 bitrev_s(i) + g)
+   * - inverse
+     - Gentleman-Sande, (u + v, (u - v) w)
+     - s = log2(n) - 1 first
+     - -2^(logN-1-s) (2 bitrev_s(i) + g) mod 2N
+
+g is 1 for the negacyclic passes (forward pass 1 and inverse pass 2) and 0
+for the cyclic ones. The forward transform leaves output index k in word
+bitrev(k), and the inverse transform leaves output index r in word r.
+
+The butterfly pipeline is counted in cycles after the issue of a butterfly:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 0
+     - issue, operand addresses, block index
+   * - 2
+     - stage twiddle request
+   * - 12
+     - operand read
+   * - 13
+     - operands into the lane
+   * - 14, 15
+     - sum and difference (inverse)
+   * - 16
+     - twiddle and operand into frs_mont_mul
+   * - 28, 29
+     - sum and difference (forward)
+   * - 30
+     - write of both results
+
+Every modular sum and difference is split at bit 19 over two cycles, because
+synthesis builds ripple-carry adders.
+
+A word written in cycle 30 can be read from cycle 31, so a butterfly may
+depend on one issued at least 18 cycles earlier. Butterfly c of a stage reads
+words that butterfly c + t of the previous forward stage, or c + t/2 of the
+previous inverse stage, has written, and it is issued only when that
+butterfly is at least 18 cycles old. The stages of a batch of n = 128 or
+more therefore follow each other without a gap, a batch of n = 64 waits 3
+cycles in all between its stages, and a batch of n = 32 waits 27.
+
+A batch starts once its region is loaded and table buffer limb mod 2 is
+ready, and it may start while the previous batch is still in the pipeline.
+
+Unload
+~~~~~~
+
+The unload reads the words of a batch in output order r = 0 to n - 1 (word
+bitrev(r) for a forward batch) into a 4-entry queue and presents them on
+ul_*. The batch fields stay fixed from the first word to the acceptance of
+the last one, and the next batch is read only after that.
+
+Table buffers and stop
+~~~~~~~~~~~~~~~~~~~~~~
+
+A table buffer is valid from its tbl_ready to the core's release, which is
+pulsed one cycle after the last butterfly of the last pass-2 batch of the
+limb is written. While stop is high the core empties both queues, clears
+every region, the transform pipeline and both buffer valid bits, drops ld_*
+beats and issues no request. No release is pulsed for an abandoned limb, so
+setup treats both buffers as released when the next job starts.
+
+core_idle is high when the batch queue is empty, no region is in use, the
+transform pipeline is empty, no word is queued for the unload path and
+frs_ntt_unload is idle.
+
+frs_ntt_twiddle
+---------------
+
+Each of the five read copies holds T_lo and T_hi of both table buffers in
+two frs_ram_1r1w arrays, with the buffer in the top address bit. T_lo has
+2^LO_W entries a buffer and T_hi 2^HI_W, where LO_W = ceil((LOG_N_MAX + 1)/2)
+and HI_W = LOG_N_MAX + 1 - LO_W, which is 512 and 512 at the default build. A
+table write is registered once and then written to every T_lo for kind LO, to
+the T_hi of the stage twiddle copy for HI_TW and to the T_hi of the four
+factor copies for HI_FAC. The constants of kind CONST are kept in registers,
+which drive ``buf_q`` and ``buf_qinv`` directly.
+
+A lookup takes exactly ``FRS_NTT_TW_LAT`` cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 0
+     - the exponent is masked to logN + 1 bits and split at h =
+       ceil((logN + 1)/2) into the T_hi and T_lo indices, which are registered
+   * - 1
+     - both arrays are read
+   * - 2
+     - the frs_mont_mul of the copy takes T_hi as a, T_lo as b and the q of
+       the requested buffer
+   * - 14
+     - the Montgomery product is on ``tw_out`` or ``fac_out``
+
+The mask and the split are taken from ``log_n`` in the request cycle, so
+``log_n`` must hold the running job's logN while requests are made. Table
+writes reach the arrays one cycle after ``tbl_we``, and a request must
+therefore come at least one cycle after the write of the entry it reads,
+which the ready handshake of setup gives. ``tbl_ready``, ``tbl_ready_buf``,
+``tbl_release`` and ``tbl_release_buf`` are inputs of the unit only for its
+bound checker, which tracks the readiness of each buffer and requires every
+request to name a ready one. The checker also requires every T_lo and T_hi
+index to be below the job's table size and each output to follow its
+request by exactly ``FRS_NTT_TW_LAT`` cycles.
+
+frs_ntt_unload
+--------------
+
+Pass 2 splits each word into NUM_LANES/4 beats of one segment, lowest lanes
+first, at one beat a cycle. The segment address is ``wr_base + 8 (r N/n + b
+NUM_LANES)``, formed as the bitwise OR of the shifted row and the batch
+column, because the column is below N/n. A pass-2 word is held off until no
+pass-1 tile remains in the unit.
+
+Pass 1 takes a word in NUM_LANES/4 cycles and issues one group of four lanes
+a cycle. A group sends its four exponents to the factor port and enters a
+wait line of ``FRS_NTT_TW_LAT`` stages, so its coefficients reach the four
+frs_mont_mul multipliers together with their factors. Each lane keeps its
+exponent in an 18-bit accumulator. The forward exponent (2r + 1) i2 starts at
+i2 and grows by 2 i2 a word, and the inverse exponent -(2 k1 + 1) r starts at
+0 and grows by the bitwise complement of 2 k1, which equals -(2 k1 + 1)
+modulo 2^18. The twiddle unit reduces the sum modulo 2N.
+
+The corner turn stores element (row r, lane j) of a tile in bank (r + j)
+mod 4 of four frs_ram_1r1w banks, so the four products of a group and the
+four rows of a pass-1 beat each touch every bank once. The tile slot of a
+product is part of the address. A slot is taken by the first group of a tile
+and freed by the read of its last beat, and a slot is read only after the
+last product of its tile has been written. Segments leave in lane order, each
+at ``wr_base + 8 ((b NUM_LANES + j) n + t NUM_LANES)``.
+
+The last product of a tile is written 26 cycles after its last factor
+request, so two slots would leave the fill waiting for most of a tile at 4
+and 8 lanes. The corner turn therefore has 2 + ceil(28/T) slots, where T =
+NUM_LANES^2/4 is the fill and drain time of a tile in cycles, which keeps
+the unload at one beat a cycle while the write engine takes one:
+
+.. list-table::
+   :header-rows: 1
+
+   * - NUM_LANES
+     - T (cycles)
+     - Slots
+     - Corner turn (bits)
+   * - 4
+     - 4
+     - 9
+     - 5,184
+   * - 8
+     - 16
+     - 4
+     - 9,216
+   * - 16
+     - 64
+     - 3
+     - 27,648
+
+Both passes end in one beat stage, where a tile read returns and the address
+is added to ``wr_base``, and a 4-entry frs_fifo. A beat enters the stage only
+when the FIFO has room for it and for the beat already in the stage, so the
+FIFO never refuses a beat and ``wr_*`` are held while ``wr_ready`` is low.
+
+While ``stop`` is high, ``ul_ready`` is high and every word offered is
+dropped. The cycle after ``stop`` is first sampled the unit holds no word,
+product or beat, and ``ul_idle`` is high. A segment can therefore end without
+its last beat, and the write engine discards such a segment.
