@@ -8,6 +8,7 @@ import hashlib
 import io
 import json
 import os
+import queue
 import re
 import shlex
 import subprocess
@@ -348,38 +349,61 @@ def main():
         with open(os.path.join(args.build, "coverage_tests.txt"), "w") as manifest:
             manifest.write("".join(t.name + "\n" for t in tests))
 
-    # Models are built first. A coverage run waits for all of them, so that no
-    # worker waits on another's build; other runs start their simulations beside
-    # the builds.
+    # Models build on threads of their own. A worker takes the first test of
+    # the sorted list that can run, so no worker waits on a build while
+    # another test could run.
     models = {}
     for test in tests:
         if test.sim == "verilator":
             models.setdefault(model_key(test), test)
     if models:
         print(f"building or reusing {len(models)} Verilator models", flush=True)
-    if models and args.coverage:
-        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            list(pool.map(lambda t: prebuild(t, models_dir), models.values()))
+    ready = set()
+    pending = list(tests)
+    cond = threading.Condition()
+    done = queue.Queue()
+
+    def build(test):
+        prebuild(test, models_dir)
+        with cond:
+            ready.add(model_key(test))
+            cond.notify_all()
+
+    def work():
+        while True:
+            with cond:
+                while True:
+                    if not pending:
+                        return
+                    pick = next((t for t in pending
+                                 if t.sim != "verilator" or model_key(t) in ready), None)
+                    if pick is not None:
+                        pending.remove(pick)
+                        break
+                    cond.wait()
+            done.put(run_one(pick, args.build, models_dir, args.coverage))
 
     passed = failed = known_failed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        if not args.coverage:
-            for test in models.values():
-                pool.submit(prebuild, test, models_dir)
-        futures = [pool.submit(run_one, t, args.build, models_dir, args.coverage) for t in tests]
-        for future in concurrent.futures.as_completed(futures):
-            test, status, note, seconds, log_path = future.result()
-            rel_log = os.path.relpath(log_path, ROOT)
-            if status == "PASS":
-                passed += 1
-                extra = " (listed as a known issue, now passing)" if test.name in known else ""
-                print(f"PASS  {test.name}  {seconds:.1f} s{extra}", flush=True)
-            elif test.name in known:
-                known_failed += 1
-                print(f"KNOWN {test.name}  {note}  [{known[test.name]}]  log {rel_log}", flush=True)
-            else:
-                failed += 1
-                print(f"FAIL  {test.name}  {note}  log {rel_log}", flush=True)
+    builders = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2))
+    for test in models.values():
+        builders.submit(build, test)
+    workers = [threading.Thread(target=work, daemon=True) for _ in range(args.jobs)]
+    for worker in workers:
+        worker.start()
+    for _ in range(len(tests)):
+        test, status, note, seconds, log_path = done.get()
+        rel_log = os.path.relpath(log_path, ROOT)
+        if status == "PASS":
+            passed += 1
+            extra = " (listed as a known issue, now passing)" if test.name in known else ""
+            print(f"PASS  {test.name}  {seconds:.1f} s{extra}", flush=True)
+        elif test.name in known:
+            known_failed += 1
+            print(f"KNOWN {test.name}  {note}  [{known[test.name]}]  log {rel_log}", flush=True)
+        else:
+            failed += 1
+            print(f"FAIL  {test.name}  {note}  log {rel_log}", flush=True)
+    builders.shutdown()
     if known_failed:
         print(f"{known_failed} known issue(s) failed as listed in {KNOWN_FILE}")
     print(f"{passed} passed, {failed} failed")
