@@ -288,3 +288,84 @@ operands, add and multiplier, at every L from 1 to L_MAX.
      - ``mont_a38_split`` (the Garner setting against the C reference),
        ``mont_a36``, ``mont_a37``, ``mont_a38``, the latency assertion of
        ``frs_mont_mul_chk`` with the parameter, the intt unit list
+
+Four-step NTT block
+-------------------
+
+The plan of the four-step NTT block was reviewed once before design work by
+a reviewer who saw only the requirements and the plans, and who looked for
+faults in ordinary operation, at the limits, in errors and mode changes, and
+against the budgets. The fixes are part of the block's microarchitecture.
+The tests are listed in ``dv/ntt/top/tests.list`` and
+``dv/ntt/top/long.list`` (top level) and ``dv/ntt/unit/*/tests.list``
+(units).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N = 2^17, 16 lanes, 200-cycle read latency, a quarter of the bus
+       cycles stalled. Pass 2 reads through a corner turn of two 64-beat
+       tiles, which allows only 128 beats in flight, so pass 2 takes 51k to
+       77k cycles and a limb up to 126k cycles against 100,000. At 4 lanes
+       pass 2 reads about 0.04 beats a cycle.
+     - high
+     - The transpose is made on the pass-1 unload, where writes are posted,
+       and the scratch area holds the pass-1 result transposed. Both passes
+       then load whole segments straight into a buffer region under the full
+       read window.
+     - ``ntt_rate_forward`` and ``ntt_rate_inverse`` (8 limbs at N = 2^17,
+       cycles per limb against 100,000), ``ntt_layout_rate_pass2`` and
+       ``ntt_layout_read_rate`` (pass-2 read rate at 4 lanes)
+   * - Inverse job at an odd logN (17, 16 lanes). Batch counts written for
+       the forward direction run pass 1 over 16 batches instead of 32, so
+       columns k1 of 256 and above are never transformed, and pass 2 over 32
+       batches, reading past the end of the scratch area.
+     - medium
+     - The batch counts depend on the direction: forward N2/NUM_LANES then
+       N1/NUM_LANES, inverse N1/NUM_LANES then N2/NUM_LANES.
+     - ``ntt_logn_10_13`` and ``ntt_logn_14`` to ``ntt_logn_17`` (every
+       logN, both directions), ``ntt_layout_logn_sweep``,
+       ``ntt_n12l8_logn_sweep``, ``ntt_round_trip``, and the memory monitor,
+       which fails any access outside the job's areas
+   * - 4 or 8 lanes, where a window of 64 bursts is only 64 or 128 beats
+       against 200 cycles of read latency, so reads are capped at 0.32 or
+       0.64 beats a cycle.
+     - low
+     - The read window is counted in beats, at least 256 at every build.
+     - ``ntt_layout_read_rate`` (4 lanes), ``ntt_n12l8_read_rate`` (8
+       lanes), and the window assertion of ``frs_ntt_dma_rd_chk``
+   * - Inverse at logN 10 on the LOG_N_MAX 17 build right after a logN 17
+       job. psi^-0 is looked up as psi^(2N), an entry past the end of the
+       job's T_hi that still holds the previous job's data, so column 0 and
+       the first twiddle of every stage are wrong.
+     - low, data corruption
+     - Every exponent is reduced modulo 2N before the lookup.
+     - ``ntt_inverse_after_max``, ``ntt_n12l8_inverse_after_max``, the
+       core bench, and the table index assertion of ``frs_ntt_twiddle_chk``
+   * - Forward job at logN 17 with L = 2 and the destination 1 MiB above the
+       source. Pass 2 of limb 0 overwrites source limb 1 before pass 1 of
+       limb 1 reads it, so limb 1 transforms limb 0's result and the job
+       completes with OK.
+     - low
+     - The destination either equals the source or overlaps no other area,
+       and no two of the source, scratch and parameter areas overlap. A job
+       that breaks this completes with BAD_JOB at the head of the queue,
+       without memory access.
+     - ``ntt_bad_jobs`` (each kind of overlap, no access seen by the
+       monitor), ``ntt_in_place``
+   * - Found while the unload path was built: the pass-1 factors arrive 26
+       cycles after their request (table read and two Montgomery products),
+       so a corner turn of two tiles cannot accept the next tile while the
+       last products of a tile are outstanding, and at 4 lanes, where a tile
+       is only 4 cycles long, the unload would run at a fraction of a beat a
+       cycle.
+     - medium
+     - The corner turn holds 2 + ceil(28 / tile cycles) tiles (3 at 16
+       lanes, 4 at 8, 9 at 4).
+     - the pass-1 rate measured by the unload bench (one beat a cycle at 4
+       and 16 lanes) and the rate tests above
