@@ -62,6 +62,7 @@ module frs_ntt_seq #(
   localparam INDEX_W = 8;
   localparam LOG_LANES = $clog2(NUM_LANES);
   localparam HALF_W = ADDR_W / 2;
+  localparam PAGE_LSB = 12;
 
   localparam [LOGN_W-1:0] LOG_N_MIN = `FRS_NTT_LOGN_MIN;
   localparam [LOGN_W-1:0] LOG_N_TOP = LOG_N_MAX[LOGN_W-1:0];
@@ -112,7 +113,7 @@ module frs_ntt_seq #(
   reg [LIMB_W-1:0] limb_reg;
   reg [ADDR_W-1:0] src_limb_reg;
   reg [ADDR_W-1:0] dst_limb_reg;
-  reg [ADDR_W-1:0] limb_stride_reg;
+  reg [ADDR_W-1:PAGE_LSB] limb_stride_reg;
   reg idle_seen_reg;
 
   // outcome
@@ -408,7 +409,7 @@ module frs_ntt_seq #(
       limb_reg        <= {LIMB_W{1'b0}};
       src_limb_reg    <= {ADDR_W{1'b0}};
       dst_limb_reg    <= {ADDR_W{1'b0}};
-      limb_stride_reg <= {ADDR_W{1'b0}};
+      limb_stride_reg <= {(ADDR_W - PAGE_LSB) {1'b0}};
     end else begin
       if (state_reg == ST_VAL_SIZE) begin
         index_reg       <= {INDEX_W{1'b0}};
@@ -416,7 +417,7 @@ module frs_ntt_seq #(
         limb_reg        <= {LIMB_W{1'b0}};
         src_limb_reg    <= job_base_reg[A_SRC];
         dst_limb_reg    <= job_base_reg[A_DST];
-        limb_stride_reg <= size_scr;
+        limb_stride_reg <= size_scr[ADDR_W-1:PAGE_LSB];
       end else if (bat_fire) begin
         if (!pass_end) begin
           index_reg <= index_reg + 1'b1;
@@ -424,9 +425,11 @@ module frs_ntt_seq #(
           index_reg <= {INDEX_W{1'b0}};
           pass_reg  <= !pass_reg;
           if (pass_reg) begin
-            limb_reg     <= limb_reg + 1'b1;
-            src_limb_reg <= src_limb_reg + limb_stride_reg;
-            dst_limb_reg <= dst_limb_reg + limb_stride_reg;
+            limb_reg <= limb_reg + 1'b1;
+
+            // a valid job has page-aligned bases and a stride of whole pages
+            src_limb_reg[ADDR_W-1:PAGE_LSB] <= src_limb_reg[ADDR_W-1:PAGE_LSB] + limb_stride_reg;
+            dst_limb_reg[ADDR_W-1:PAGE_LSB] <= dst_limb_reg[ADDR_W-1:PAGE_LSB] + limb_stride_reg;
           end
         end
       end
