@@ -540,7 +540,9 @@ A BAD_JOB completion is therefore written in the sixth cycle after the pop,
 with a cycle count of 7. The batch counters step through the indices of a
 pass and flip the pass on the last one. The limb bases of the source and
 destination are advanced by 8N on the last pass-2 batch, so the next limb's
-pass-1 commands follow without a wait. The barrier and drain conditions must
+pass-1 commands follow without a wait. Only the page number (bits 39:12) is
+added, because a valid job has page-aligned bases and 8N is a whole number of
+pages. The barrier and drain conditions must
 hold in two consecutive cycles of the waiting state, which tolerates a unit
 whose idle output lags its last handshake by a cycle.
 
