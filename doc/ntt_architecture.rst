@@ -537,22 +537,22 @@ The sequencer is one state machine:
      - the entry of an ended job waits for room in the completion queue
 
 A BAD_JOB completion is therefore written in the sixth cycle after the pop,
-with a cycle count of 7. The batch counters step through the indices of a
-pass and flip the pass on the last one. The limb bases of the source and
+with a cycle count of 7. The batch counters step through the indices of a pass
+and flip the pass on the last one. The limb bases of the source and
 destination are advanced by 8N on the last pass-2 batch, so the next limb's
 pass-1 commands follow without a wait. Only the page number (bits 39:12) is
 added, because a valid job has page-aligned bases and 8N is a whole number of
-pages. The barrier and drain conditions must
-hold in two consecutive cycles of the waiting state, which tolerates a unit
-whose idle output lags its last handshake by a cycle.
+pages. The barrier and drain conditions must hold in two consecutive cycles of
+the waiting state, which tolerates a unit whose idle output lags its last
+handshake by a cycle.
 
 The first error of a job is captured with its detail in the order R error
 (INPUT_RANGE or BUS_ERROR, reported by the read engine), B error, ABORT and a
-failed check phase. A failed check phase raises ``stop`` like any other
-error. An ABORT is matched against the queue head in the cycle of the pop
-and against the captured tag afterwards. It has no effect once the job has
-ended and only waits for a completion slot (DONE, or STOP after the units
-are idle and the error is known).
+failed check phase. A failed check phase raises ``stop`` like any other error.
+An ABORT is matched against the queue head in the cycle of the pop and against
+the captured tag afterwards. Like any later error, an ABORT after the first
+error of the job has no effect, and so has one that arrives once the job has
+ended and its entry only waits for a completion slot (DONE).
 
 The cycle count is loaded with 2 at the pop and incremented, saturating,
 every cycle of the job, so the entry holds the number of cycles from the
