@@ -63,9 +63,9 @@ module frs_ntt_top_chk #(
     end
   end
 
-  // Segment reads return in order, so a pass-2 read is outstanding while fewer segments have
-  // returned than had been requested up to the last pass-2 request. Beats dropped under stop
-  // never reach the load port, so the counts restart with every stop.
+  // segment reads return in order, so a pass-2 read is outstanding while fewer segments have
+  // returned than had been requested up to the last pass-2 request; the counts restart with
+  // every stop because the beats dropped under stop never reach the load port
   logic [SEG_W-1:0] segs_requested;
   logic [SEG_W-1:0] segs_returned;
   logic [SEG_W-1:0] pass2_mark;
