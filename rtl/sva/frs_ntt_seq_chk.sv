@@ -180,6 +180,20 @@ module frs_ntt_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n) $fell(stop) |-> $past(all_idle && cq_push))
   else $error("%m: stop fell before every unit drained or without the completion");
 
+  // the drain must be seen idle in two cycles of stop, so stop never lasts a single cycle
+  a_stop_two_cycles :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(stop) |=> stop)
+  else $error("%m: stop high for a single cycle");
+
+  a_barrier_two_cycles :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bat_valid && bat_pass && (bat_index == 8'd0) |-> !$past(
+      bat_valid
+  ) && !$past(
+      bat_valid, 2
+  ))
+  else $error("%m: pass-2 batch without two cycles of barrier wait");
+
   a_stop_push :
   assert property (@(posedge clk) disable iff (!rst_n) stop && cq_push |=> !stop)
   else $error("%m: stop held past the completion");
