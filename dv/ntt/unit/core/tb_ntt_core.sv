@@ -54,51 +54,51 @@ module tb_ntt_core;
   always #1 clk = ~clk;
 
   // sequencer side
-  logic                         stop = 1'b0;
-  logic                         bat_valid = 1'b0;
-  logic                         bat_ready;
-  logic                         bat_inverse = 1'b0;
-  logic                         bat_pass = 1'b0;
+  logic                        stop = 1'b0;
+  logic                        bat_valid = 1'b0;
+  logic                        bat_ready;
+  logic                        bat_inverse = 1'b0;
+  logic                        bat_pass = 1'b0;
   logic [ `FRS_NTT_LOGN_W-1:0] bat_log_n = '0;
   logic [ `FRS_NTT_LIMB_W-1:0] bat_limb = '0;
-  logic [                  7:0] bat_index = '0;
-  logic                         bat_last = 1'b0;
-  logic [               AW-1:0] bat_rd_base = '0;
-  logic [               AW-1:0] bat_wr_base = '0;
-  logic                         core_idle;
-  logic                         lane_busy;
+  logic [                 7:0] bat_index = '0;
+  logic                        bat_last = 1'b0;
+  logic [              AW-1:0] bat_rd_base = '0;
+  logic [              AW-1:0] bat_wr_base = '0;
+  logic                        core_idle;
+  logic                        lane_busy;
 
   // read engine side
-  logic                         rd_cmd_valid;
-  logic                         rd_cmd_ready = 1'b0;
-  logic [               AW-1:0] rd_cmd_addr;
-  logic [                  1:0] rd_cmd_region;
-  logic [           WORD_W-1:0] rd_cmd_word;
+  logic                        rd_cmd_valid;
+  logic                        rd_cmd_ready = 1'b0;
+  logic [              AW-1:0] rd_cmd_addr;
+  logic [                 1:0] rd_cmd_region;
+  logic [          WORD_W-1:0] rd_cmd_word;
   logic [ `FRS_NTT_LIMB_W-1:0] rd_cmd_limb;
   logic [`FRS_NTT_PHASE_W-1:0] rd_cmd_phase;
-  logic                         ld_valid = 1'b0;
-  logic [                  1:0] ld_region = '0;
-  logic [           WORD_W-1:0] ld_word = '0;
-  logic [                  1:0] ld_beat = '0;
-  logic [                255:0] ld_data = '0;
+  logic                        ld_valid = 1'b0;
+  logic [                 1:0] ld_region = '0;
+  logic [          WORD_W-1:0] ld_word = '0;
+  logic [                 1:0] ld_beat = '0;
+  logic [               255:0] ld_data = '0;
 
   // setup side
-  logic                         tbl_we = 1'b0;
-  logic                         tbl_buf = 1'b0;
-  logic [                  1:0] tbl_kind = '0;
-  logic [                  8:0] tbl_index = '0;
-  logic [                 35:0] tbl_data = '0;
-  logic                         tbl_ready = 1'b0;
-  logic                         tbl_ready_buf = 1'b0;
-  logic                         tbl_release;
-  logic                         tbl_release_buf;
+  logic                        tbl_we = 1'b0;
+  logic                        tbl_buf = 1'b0;
+  logic [                 1:0] tbl_kind = '0;
+  logic [                 8:0] tbl_index = '0;
+  logic [                35:0] tbl_data = '0;
+  logic                        tbl_ready = 1'b0;
+  logic                        tbl_ready_buf = 1'b0;
+  logic                        tbl_release;
+  logic                        tbl_release_buf;
 
   // write engine side
-  logic                         wr_valid;
-  logic                         wr_ready = 1'b0;
-  logic [                255:0] wr_data;
-  logic                         wr_last;
-  logic [               AW-1:0] wr_addr;
+  logic                        wr_valid;
+  logic                        wr_ready = 1'b0;
+  logic [               255:0] wr_data;
+  logic                        wr_last;
+  logic [              AW-1:0] wr_addr;
   logic [ `FRS_NTT_LIMB_W-1:0] wr_limb;
   logic [`FRS_NTT_PHASE_W-1:0] wr_phase;
 
@@ -180,27 +180,35 @@ module tb_ntt_core;
 
   // job plan
   int job_inverse[$];
-  int job_log_n[$];
-  int job_limbs[$];
+  int job_log_n  [$];
+  int job_limbs  [$];
 
   function automatic void parse_plan(input string plan);
     int i = 0;
     while (i < plan.len()) begin
-      int inverse;
-      int log_n = 0;
-      int limbs = 0;
+      int  inverse;
+      int  log_n = 0;
+      int  limbs = 0;
       byte c = plan.getc(i);
       if (c == "F" || c == "f") inverse = 0;
       else if (c == "I" || c == "i") inverse = 1;
       else $fatal(1, "plan: direction expected at %0d", i);
       i++;
-      while (i < plan.len() && plan.getc(i) >= "0" && plan.getc(i) <= "9") begin
+      while (i < plan.len() && plan.getc(
+          i
+      ) >= "0" && plan.getc(
+          i
+      ) <= "9") begin
         log_n = log_n * 10 + (plan.getc(i) - "0");
         i++;
       end
       if (i < plan.len() && plan.getc(i) == ":") begin
         i++;
-        while (i < plan.len() && plan.getc(i) >= "0" && plan.getc(i) <= "9") begin
+        while (i < plan.len() && plan.getc(
+            i
+        ) >= "0" && plan.getc(
+            i
+        ) <= "9") begin
           limbs = limbs * 10 + (plan.getc(i) - "0");
           i++;
         end
@@ -221,7 +229,7 @@ module tb_ntt_core;
   int cur_n;
   int cur_n1;
   int cur_n2;
-  bit job_running = 0;
+  bit job_done = 0;
   bit job_aborted = 0;
 
   logic [35:0] scr_mem[MAX_N];
@@ -319,14 +327,19 @@ module tb_ntt_core;
     end
     b = batches[0];
     if (limb != b.limb || phase != b.pass + 1) begin
-      fail($sformatf("read command limb %0d phase %0d, batch limb %0d pass %0d", limb, phase,
-                     b.limb, b.pass + 1));
+      fail($sformatf(
+           "read command limb %0d phase %0d, batch limb %0d pass %0d",
+           limb,
+           phase,
+           b.limb,
+           b.pass + 1
+           ));
     end
     offset = longint'(addr - b.rd_base);
     if (addr < b.rd_base || offset % 8 != 0 || (offset / 8) % b.stride != b.index * NUM_LANES ||
         (offset / 8) / b.stride >= b.n) begin
-      fail($sformatf("read command at %h is no segment of batch %0d (base %h)", addr, b.index,
-                     b.rd_base));
+      fail($sformatf(
+           "read command at %h is no segment of batch %0d (base %h)", addr, b.index, b.rd_base));
       return;
     end
     row = int'((offset / 8) / b.stride);
@@ -409,8 +422,11 @@ module tb_ntt_core;
       if (!buf_held[tbl_release_buf]) begin
         fail($sformatf("release of buffer %0d, which the core does not hold", tbl_release_buf));
       end else if (!job_aborted && pass2_sent[buf_limb[tbl_release_buf]] == 0) begin
-        fail($sformatf("buffer %0d of limb %0d released before its pass 2", tbl_release_buf,
-                       buf_limb[tbl_release_buf]));
+        fail($sformatf(
+             "buffer %0d of limb %0d released before its pass 2",
+             tbl_release_buf,
+             buf_limb[tbl_release_buf]
+             ));
       end
       buf_held[tbl_release_buf] = 0;
       releases++;
@@ -466,7 +482,7 @@ module tb_ntt_core;
     logic [AW-1:0] wr_base;
   } command_t;
 
-  command_t commands[$];
+  command_t commands  [$];
   command_t presented;
 
   function automatic void queue_batch(input int limb, input int pass, input int index,
@@ -513,7 +529,7 @@ module tb_ntt_core;
   task automatic wait_idle();
     int high = 0;
     int waited = 0;
-    while (high < 2) begin
+    while (high < 2 && !job_aborted) begin
       @(negedge clk);
       high = core_idle ? high + 1 : 0;
       waited++;
@@ -540,11 +556,12 @@ module tb_ntt_core;
     n_pass[0] = cur_inverse ? cur_n2 : cur_n1;
     n_pass[1] = cur_inverse ? cur_n1 : cur_n2;
     job_aborted = 0;
-    $display("job %0d: %s logN %0d, %0d limbs", job, cur_inverse ? "inverse" : "forward", cur_log_n,
-             cur_limbs);
+    $display("job %0d: %s logN %0d, %0d limbs", job, cur_inverse ? "inverse" : "forward",
+             cur_log_n, cur_limbs);
     for (int limb = 0; limb < cur_limbs; limb++) begin
-      if (core_ref_limb(limb, cur_log_n, cur_inverse, qsel, pattern, seed * 131 + job * 17 + limb)
-          != 0)
+      if (core_ref_limb(
+              limb, cur_log_n, cur_inverse, qsel, pattern, seed * 131 + job * 17 + limb
+          ) != 0)
         $fatal(1, "reference setup failed");
       pass2_sent[limb] = 0;
     end
@@ -552,6 +569,7 @@ module tb_ntt_core;
     dst_words = 0;
     start_cycle = cycles;
 
+    job_done = 0;
     fork
       build_tables();
       begin
@@ -566,37 +584,44 @@ module tb_ntt_core;
               expected_lanes += (n / 2) * $clog2(n);
             end
             // the next pass 1 is queued once this one is on its way, as the
-            // sequencer would, so that stop can land anywhere
-            while (commands.size() != 0 || bat_valid) begin
-              @(negedge clk);
-              if (job == stop_job && cycles - start_cycle >= stop_after) begin
-                abort_job();
-                break;
-              end
-            end
+            // sequencer would
+            while ((commands.size() != 0 || bat_valid) && !job_aborted) @(negedge clk);
             if (job_aborted) break;
             if (pass == 0) begin
               wait_idle();
+              if (job_aborted) break;
               check_scratch(limb);
             end
           end
         end
         if (!job_aborted) wait_idle();
+        job_done = 1;
+      end
+      // stop at a given cycle of the job, wherever the job is
+      begin
+        if (job == stop_job) begin
+          while (!job_done && cycles - start_cycle < stop_after) @(negedge clk);
+          if (!job_done) abort_job();
+        end
       end
     join
 
     if (job_aborted) return;
     check_destination();
     if (lane_cycles - lanes_before != expected_lanes) begin
-      fail($sformatf("lane_busy high in %0d cycles, %0d butterfly cycles expected",
-                     lane_cycles - lanes_before, expected_lanes));
+      fail($sformatf(
+           "lane_busy high in %0d cycles, %0d butterfly cycles expected",
+           lane_cycles - lanes_before,
+           expected_lanes
+           ));
     end
     if (buf_held[0] || buf_held[1]) fail("a table buffer is still held after the job");
     $display("job %0d: %0d cycles, %0d a limb, lanes busy %0d", job, cycles - start_cycle,
              (cycles - start_cycle) / cur_limbs, lane_cycles - lanes_before);
     if (max_cycles_per_limb > 0 && (cycles - start_cycle) / cur_limbs > max_cycles_per_limb) begin
-      fail($sformatf("%0d cycles a limb, limit %0d", (cycles - start_cycle) / cur_limbs,
-                     max_cycles_per_limb));
+      fail($sformatf(
+           "%0d cycles a limb, limit %0d", (cycles - start_cycle) / cur_limbs, max_cycles_per_limb
+           ));
     end
   endtask
 
@@ -630,8 +655,8 @@ module tb_ntt_core;
       logic [35:0] expected = 36'(core_ref_scratch(limb, i));
       if (scr_mem[i] !== expected) begin
         if (bad < 5) begin
-          fail($sformatf("limb %0d scratch word %0d: %h, expected %h", limb, i, scr_mem[i],
-                         expected));
+          fail($sformatf("limb %0d scratch word %0d: %h, expected %h", limb, i, scr_mem[i], expected
+               ));
         end
         bad++;
       end
@@ -647,8 +672,8 @@ module tb_ntt_core;
         logic [35:0] expected = 36'(core_ref_output(limb, i));
         if (dst_mem[limb*cur_n+i] !== expected) begin
           if (bad < 5) begin
-            fail($sformatf("limb %0d word %0d: %h, expected %h", limb, i, dst_mem[limb*cur_n+i],
-                           expected));
+            fail($sformatf(
+                 "limb %0d word %0d: %h, expected %h", limb, i, dst_mem[limb*cur_n+i], expected));
           end
           bad++;
         end
