@@ -30,8 +30,8 @@ module frs_ntt_addsub (
     (a[W-2:0] & b_neg[W-2:0]) | (a[W-2:0] & q[W-2:0]) | (b_neg[W-2:0] & q[W-2:0]), 1'b1
   };
 
-  // Synthesis builds ripple-carry adders, so every add is split at bit LOW_W
-  // over two cycles.
+  // synthesis builds ripple-carry adders, so every add is split at bit LOW_W
+  // over two cycles
   reg [LOW_W-1:0] sum_low_reg;
   reg [LOW_W-1:0] sum_red_low_reg;
   reg [LOW_W-1:0] diff_low_reg;

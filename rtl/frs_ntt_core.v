@@ -121,7 +121,7 @@ module frs_ntt_core #(
     end
   end
 
-  // regions: loaded, transformed and unloaded in turn
+  // regions, loaded, transformed and unloaded in turn
   reg  [       1:0] ld_ptr_reg;
   reg  [       1:0] xf_ptr_reg;
   reg  [       1:0] ul_ptr_reg;

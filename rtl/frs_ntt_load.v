@@ -63,8 +63,8 @@ module frs_ntt_load #(
   reg [LOG_N_MAX-1:0] column_reg;
   reg [       AW-1:0] base_reg;
 
-  // the address add is split over two steps: the low OFFSET_W bits in the
-  // row step, the carry into the high bits in the command step
+  // the address add is split to keep it short, the low OFFSET_W bits in the
+  // row step and the carry into the high bits in the command step
   localparam HIGH_W = AW - OFFSET_W;
 
   reg                 row_valid_reg;

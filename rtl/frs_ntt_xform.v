@@ -87,7 +87,7 @@ module frs_ntt_xform #(
   reg                 release_reg;
   reg                 parity_reg;
 
-  // butterfly counters: stage k of the batch, butterfly c of the stage
+  // stage k and butterfly c of the batch
   reg  [  LOGN_W-1:0] stage_reg;
   reg  [  HALF_W-1:0] count_reg;
   reg  [   CNT_W-1:0] base_reg;
@@ -98,14 +98,14 @@ module frs_ntt_xform #(
   wire [  LOGN_W-1:0] stage_last = len_log_reg - 1'b1;
   wire [  HALF_W-1:0] count_last = ~({HALF_W{1'b1}} << stage_last);
 
-  // Cooley-Tukey runs s = 0 .. n-1 with half-span t = 2^(len-1-s), the
-  // Gentleman-Sande stages run the other way
+  // Cooley-Tukey stage s has half-span t = n 2^-(s+1), Gentleman-Sande runs
+  // the stages backwards
   wire [  LOGN_W-1:0] stage_ct = gs_reg ? stage_last - stage_reg : stage_reg;
   wire [  LOGN_W-1:0] span_log = gs_reg ? stage_reg : stage_last - stage_reg;
   wire [  WORD_W-1:0] span = {{(WORD_W - 1) {1'b0}}, 1'b1} << span_log;
   wire [  HALF_W-1:0] low_mask = ~({HALF_W{1'b1}} << span_log);
 
-  // data hazard: butterfly c of stage k needs butterfly c + t of stage k-1
+  // butterfly c of stage k needs butterfly c + t of stage k-1
   // (c + t/2 for Gentleman-Sande) written first, so it waits until the
   // retired count reaches need_reg, which counts up from the stage's first
   // butterfly and stops at the end of the previous stage

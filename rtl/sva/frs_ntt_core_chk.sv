@@ -141,7 +141,7 @@ module frs_ntt_core_chk #(
     (ul_read && xf_rd_en) |-> ul_region != xf_rd_region)
   else $error("%m: unload and transform read region %0d in one cycle", ul_region);
 
-  // data hazard: a word read by a butterfly is in flight until that
+  // a word read by a butterfly is in flight until that
   // butterfly writes it back, and no other butterfly may read it meanwhile
   logic [DEPTH-1:0] in_flight[4][2];
 
@@ -190,7 +190,7 @@ module frs_ntt_core_chk #(
     ul_start |-> in_flight[ul_ptr][0] == '0 && in_flight[ul_ptr][1] == '0)
   else $error("%m: unload started with butterflies of region %0d in flight", ul_ptr);
 
-  // every butterfly of the batch exactly once: len_log stages of n/2
+  // every butterfly of a batch once, len_log stages of n/2
   int issued;
 
   always_ff @(posedge clk) begin
