@@ -341,6 +341,12 @@ module frs_ntt_xform #(
     post_q_reg   <= post_buf ? buf_q[RES_W+:RES_W] : buf_q[0+:RES_W];
   end
 
+  // each lane keeps its own input registers of the shared multiplier
+  // operands, because one joined register would drive every lane
+  (* keep *)wire [RES_W-1:0] lane_tw = tw_out;
+  (* keep *)wire [RES_W-1:0] lane_q = mul_q_reg;
+  (* keep *)wire [RES_W-1:0] lane_qinv = mul_qinv_reg;
+
   // lanes
   genvar lane;
   generate
@@ -354,9 +360,9 @@ module frs_ntt_xform #(
           .pre_q    (pre_q_reg),
           .mul_valid(tap[MUL_AT][C_VALID]),
           .mul_gs   (tap[MUL_AT][C_GS]),
-          .mul_tw   (tw_out),
-          .mul_q    (mul_q_reg),
-          .mul_qinv (mul_qinv_reg),
+          .mul_tw   (lane_tw),
+          .mul_q    (lane_q),
+          .mul_qinv (lane_qinv),
           .post_q   (post_q_reg),
           .out_gs   (wr_ctl[C_GS]),
           .out_swap (wr_ctl[C_SWAP]),
