@@ -829,8 +829,10 @@ The butterfly pipeline is counted in cycles after the issue of a butterfly:
    * - 30
      - write of both results
 
-Every modular sum and difference is split at bit 19 over two cycles, because
-synthesis builds ripple-carry adders.
+Every modular sum and difference (frs_ntt_addsub) is split at bit 19 over
+two cycles, because synthesis builds ripple-carry adders. The stage twiddle,
+q and -q^-1 reach the multipliers through nets marked keep, so that synthesis
+keeps one input register a lane instead of one register driving all lanes.
 
 A word written in cycle 30 can be read from cycle 31, so a butterfly may
 depend on one issued at least 18 cycles earlier. Butterfly c of a stage reads
