@@ -827,8 +827,36 @@ package frs_ntt_tests_pkg;
             mem.b_latency = $urandom_range(1, 250);
             mem.set_backpressure($urandom_range(0, 40));
           end
-          submit(job);
-          pending.push_back(job);
+          if ((kind == 7 || kind == 8) && job.want_status == ST_OK) begin
+            // a bus error at a random beat or burst, with the queue drained
+            // first so that the count starts at this job
+            longint unsigned beats = longint'((job.limbs + 1) / 2) + job.n() / 2 * longint'(job.limbs);
+            longint unsigned bursts = 2 * job.n() / longint'(num_lanes) * longint'(job.limbs);
+            while (pending.size() > 0) begin
+              frs_ntt_job done = pending.pop_front();
+              finish(done);
+              free(done);
+            end
+            job.traffic_known = 0;
+            job.fields_from_monitor = 1;
+            job.want_status = ST_BUS_ERROR;
+            job.want_channel = kind == 8;
+            job.want_resp = $urandom_range(2, 3);
+            job.want_limb = -1;
+            job.want_phase = -1;
+            if (kind == 8)
+              mem.arm_b_error(int'($urandom_range(1, int'(bursts))), 2'(job.want_resp));
+            else
+              mem.arm_r_error(int'($urandom_range(1, int'(beats))), 2'(job.want_resp));
+            submit(job);
+            finish(job);
+            mem.inj_r_beat = 0;
+            mem.inj_b_burst = 0;
+            free(job);
+          end else begin
+            submit(job);
+            pending.push_back(job);
+          end
           submitted++;
         end else begin
           frs_ntt_job job = pending.pop_front();
