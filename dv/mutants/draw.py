@@ -21,6 +21,7 @@ COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "test"]
 # four-step NTT block, so a draw of one family reproduces whatever the other holds
 DRAWS = [
     ("forsterite-crt mutants 1", 15, 15, "frs"),
+    ("four-step ntt mutants 1", 15, 15, "ntt"),
 ]
 
 UNITS = {
@@ -41,7 +42,7 @@ UNITS = {
     "frs_ntt_setup": "ntt_setup", "frs_ntt_setup_check": "ntt_setup",
     "frs_ntt_setup_table": "ntt_setup",
     "frs_ntt_core": "ntt_core", "frs_ntt_load": "ntt_core", "frs_ntt_xform": "ntt_core",
-    "frs_ntt_lane": "ntt_core", "frs_ntt_buf": "ntt_core",
+    "frs_ntt_lane": "ntt_core", "frs_ntt_buf": "ntt_core", "frs_ntt_addsub": "ntt_core",
     "frs_ntt_twiddle": "ntt_unload", "frs_ntt_unload": "ntt_unload",
 }
 TOP_LEVEL = {"frs_top", "frs_ntt_top"}
