@@ -204,11 +204,20 @@ module tb_ntt_top #(
     end
   end
 
+  // The simulator prefixes the verdict of $error with the file name, and the
+  // mutant runner reads only a line that begins with the verdict, so a failed
+  // test also prints it plainly.
+  function automatic void finish_report();
+    tb_finish_report();
+    if (tb_errors != 0 || tb_checks == 0)
+      $display("TEST FAILED");
+  endfunction
+
   // cycle watchdog
   always @(posedge clk)
     if (tb.cycle == tb.max_cycles) begin
       tb_fail($sformatf("watchdog: test still running after %0d cycles", tb.cycle));
-      tb_finish_report();
+      finish_report();
       $finish;
     end
 
@@ -243,7 +252,7 @@ module tb_ntt_top #(
           part = {part, string'(name[i])};
         end
     end
-    tb_finish_report();
+    finish_report();
     $finish;
   end
 
