@@ -87,7 +87,7 @@ module frs_ntt_xform #(
   reg                 release_reg;
   reg                 parity_reg;
 
-  // butterfly counters: stage k of the batch, butterfly c of the stage
+  // stage k and butterfly c of the batch
   reg  [  LOGN_W-1:0] stage_reg;
   reg  [  HALF_W-1:0] count_reg;
   reg  [   CNT_W-1:0] base_reg;
@@ -98,14 +98,14 @@ module frs_ntt_xform #(
   wire [  LOGN_W-1:0] stage_last = len_log_reg - 1'b1;
   wire [  HALF_W-1:0] count_last = ~({HALF_W{1'b1}} << stage_last);
 
-  // Cooley-Tukey runs s = 0 .. n-1 with half-span t = 2^(len-1-s), the
-  // Gentleman-Sande stages run the other way
+  // Cooley-Tukey stage s has half-span t = n 2^-(s+1), Gentleman-Sande runs
+  // the stages backwards
   wire [  LOGN_W-1:0] stage_ct = gs_reg ? stage_last - stage_reg : stage_reg;
   wire [  LOGN_W-1:0] span_log = gs_reg ? stage_reg : stage_last - stage_reg;
   wire [  WORD_W-1:0] span = {{(WORD_W - 1) {1'b0}}, 1'b1} << span_log;
   wire [  HALF_W-1:0] low_mask = ~({HALF_W{1'b1}} << span_log);
 
-  // data hazard: butterfly c of stage k needs butterfly c + t of stage k-1
+  // butterfly c of stage k needs butterfly c + t of stage k-1
   // (c + t/2 for Gentleman-Sande) written first, so it waits until the
   // retired count reaches need_reg, which counts up from the stage's first
   // butterfly and stops at the end of the previous stage
@@ -341,6 +341,12 @@ module frs_ntt_xform #(
     post_q_reg   <= post_buf ? buf_q[RES_W+:RES_W] : buf_q[0+:RES_W];
   end
 
+  // each lane keeps its own input registers of the shared multiplier
+  // operands, because one joined register would drive every lane
+  (* keep *)wire [RES_W-1:0] lane_tw = tw_out;
+  (* keep *)wire [RES_W-1:0] lane_q = mul_q_reg;
+  (* keep *)wire [RES_W-1:0] lane_qinv = mul_qinv_reg;
+
   // lanes
   genvar lane;
   generate
@@ -354,9 +360,9 @@ module frs_ntt_xform #(
           .pre_q    (pre_q_reg),
           .mul_valid(tap[MUL_AT][C_VALID]),
           .mul_gs   (tap[MUL_AT][C_GS]),
-          .mul_tw   (tw_out),
-          .mul_q    (mul_q_reg),
-          .mul_qinv (mul_qinv_reg),
+          .mul_tw   (lane_tw),
+          .mul_q    (lane_q),
+          .mul_qinv (lane_qinv),
           .post_q   (post_q_reg),
           .out_gs   (wr_ctl[C_GS]),
           .out_swap (wr_ctl[C_SWAP]),
