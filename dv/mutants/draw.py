@@ -14,11 +14,16 @@ TABLE = "dv/mutants/mutants.tsv"
 NOTICE = "# deliberate test bugs: run.py applies each row to a copy of the tree, never to the design"
 COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "test"]
 
-# every draw stays in this list with its seed, so a rerun repeats it, and a later draw is a new
-# entry with a new seed that only adds rows
+FORSTERITE_UNITS = ("regs", "queue", "slots", "derive", "seq", "dma", "intt", "mont", "garner",
+                    "recon", "packer", "wrappers")
+NTT_UNITS = ("ntt_regs", "ntt_seq", "ntt_setup", "ntt_dma", "ntt_core", "ntt_unload")
+
+# every draw stays in this list with its seed and the units it draws from, so a rerun repeats it,
+# and a later draw is a new entry with a new seed that only adds rows
 # the test column is the draw's first choice and is kept by hand afterwards
 DRAWS = [
-    ("forsterite-crt mutants 1", 15, 15),
+    ("forsterite-crt mutants 1", 15, 15, FORSTERITE_UNITS),
+    ("four-step ntt mutants 1", 15, 15, NTT_UNITS),
 ]
 
 UNITS = {
@@ -34,8 +39,16 @@ UNITS = {
     "frs_recon": "recon", "frs_recon_lane": "recon",
     "frs_packer": "packer",
     "frs_fifo": "wrappers", "frs_ram_1r1w": "wrappers", "frs_ram_macro": "wrappers",
+    "frs_ntt_regs": "ntt_regs", "frs_ntt_queue": "ntt_regs",
+    "frs_ntt_seq": "ntt_seq",
+    "frs_ntt_setup": "ntt_setup", "frs_ntt_setup_check": "ntt_setup",
+    "frs_ntt_setup_table": "ntt_setup",
+    "frs_ntt_dma_rd": "ntt_dma", "frs_ntt_dma_wr": "ntt_dma",
+    "frs_ntt_core": "ntt_core", "frs_ntt_load": "ntt_core", "frs_ntt_xform": "ntt_core",
+    "frs_ntt_lane": "ntt_core", "frs_ntt_addsub": "ntt_core", "frs_ntt_buf": "ntt_core",
+    "frs_ntt_twiddle": "ntt_unload", "frs_ntt_unload": "ntt_unload",
 }
-TOP_LEVEL = {"frs_top"}
+TOP_LEVEL = {"frs_top", "frs_ntt_top"}
 
 TEST_LISTS = {
     "regs": "dv/unit/regs/tests.list", "queue": "dv/unit/regs/tests.list",
@@ -44,6 +57,9 @@ TEST_LISTS = {
     "intt": "dv/unit/intt/tests.list", "mont": "dv/unit/mont/tests.list",
     "garner": "dv/unit/recon/tests.list", "recon": "dv/unit/recon/tests.list",
     "packer": "dv/unit/recon/tests.list", "wrappers": "dv/unit/wrappers/tests.list",
+    "ntt_regs": "dv/ntt/top/tests.list", "ntt_seq": "dv/ntt/top/tests.list",
+    "ntt_setup": "dv/ntt/unit/setup/tests.list", "ntt_dma": "dv/ntt/unit/dma/tests.list",
+    "ntt_core": "dv/ntt/unit/core/tests.list", "ntt_unload": "dv/ntt/unit/unload/tests.list",
 }
 
 # test of a line: the first rule whose module and line patterns match
@@ -78,6 +94,40 @@ TEST_RULES = [
     (r"frs_slots", r"", "slots_random"),
     (r"frs_ram_macro", r"", "wrappers_macro"),
     (r"frs_fifo|frs_ram_1r1w", r"", "wrappers_flop"),
+    (r"frs_ntt_(regs|queue)", r"irq", "ntt_irq"),
+    (r"frs_ntt_(regs|queue)", r"perf", "ntt_perf"),
+    (r"frs_ntt_(regs|queue)", r"abort", "ntt_abort"),
+    (r"frs_ntt_(regs|queue)", r"desc|job_", "ntt_random_1"),
+    (r"frs_ntt_(regs|queue)", r"\bcq_|cpl|pop", "ntt_cpl_queue_full"),
+    (r"frs_ntt_(regs|queue)", r"\bjq_|submit|full|level", "ntt_job_queue_full"),
+    (r"frs_ntt_(regs|queue)", r"", "ntt_registers"),
+    (r"frs_ntt_seq", r"abort|\bstop\b", "ntt_abort"),
+    (r"frs_ntt_seq", r"rd_err|wr_err|resp|chan|BUS", "ntt_bus_error"),
+    (r"frs_ntt_seq", r"setup|param|check|PARAM", "ntt_param_checks"),
+    (r"frs_ntt_seq", r"bad|past_top|overlap|below_end|end_|format|size|_lt_|_eq_|VAL_", "ntt_bad_jobs"),
+    (r"frs_ntt_seq", r"\bcq_", "ntt_cpl_queue_full"),
+    (r"frs_ntt_seq", r"cycles|CYC", "ntt_perf"),
+    (r"frs_ntt_seq", r"in_place", "ntt_in_place"),
+    (r"frs_ntt_seq", r"", "ntt_random_1"),
+    (r"frs_ntt_setup", r"\bstop\b|drain", "setup_stop_n12"),
+    (r"frs_ntt_setup", r"order|minus_one", "setup_composite_n10"),
+    (r"frs_ntt_setup", r"fail|chk|check|CHK", "setup_fail_n12_l9"),
+    (r"frs_ntt_setup", r"wave|beat", "setup_good_n10_l64"),
+    (r"frs_ntt_setup", r"", "setup_good_n13_l17"),
+    (r"frs_ntt_dma_rd", r"\bstop\b", "ntt_dma_rd_stop"),
+    (r"frs_ntt_dma_rd", r"resp|err|range|bad|word_ok|_lt_|_eq_|high_zero", "ntt_dma_rd_errors"),
+    (r"frs_ntt_dma_rd", r"inflight|LIMIT", "ntt_dma_rd_window"),
+    (r"frs_ntt_dma_rd", r"", "ntt_dma_rd_basic"),
+    (r"frs_ntt_dma_wr", r"\bstop\b", "ntt_dma_wr_stop"),
+    (r"frs_ntt_dma_wr", r"resp|err", "ntt_dma_wr_errors"),
+    (r"frs_ntt_dma_wr", r"outstanding|LIMIT", "ntt_dma_wr_window"),
+    (r"frs_ntt_dma_wr", r"", "ntt_dma_wr_basic"),
+    (r"frs_ntt_(core|load|xform|lane|addsub|buf)", r"\bstop\b", "core_stop_l12"),
+    (r"frs_ntt_(core|load|xform|buf)", r"\bul_|\bout_|\bwr_", "core_slow_write"),
+    (r"frs_ntt_(core|load|xform|buf)", r"\bld_|load|queue|\bbat_", "core_slow_read"),
+    (r"frs_ntt_(core|load|xform|lane|addsub|buf)", r"", "core_l13_w16"),
+    (r"frs_ntt_(twiddle|unload)", r"\bh\b|h_hi|half|split", "ntt_unload_l4"),
+    (r"frs_ntt_(twiddle|unload)", r"", "ntt_unload_l16"),
 ]
 
 # control: the assigned name, the names tested by an if, or the selector of a case item's case
@@ -521,7 +571,7 @@ def list_tests(root, rel):
     return names
 
 
-def pool(root):
+def pool(root, units):
     rows = []
     rtl = os.path.join(root, "rtl")
     for name in sorted(os.listdir(rtl)):
@@ -530,12 +580,13 @@ def pool(root):
             continue
         if module not in UNITS:
             raise ValueError(f"rtl/{name} belongs to no unit: add it to UNITS")
-        rows += candidates(os.path.join(rtl, name), f"rtl/{name}")
+        if UNITS[module] in units:
+            rows += candidates(os.path.join(rtl, name), f"rtl/{name}")
     return rows
 
 
-def draw(root, seed, control_rows, data_rows, taken, first_id):
-    lines = pool(root)
+def draw(root, seed, control_rows, data_rows, units, taken, first_id):
+    lines = pool(root, units)
     by_key = {f"{r['file']}:{r['line']}": r for r in lines}
     pool_digest = hashlib.sha256("\n".join(f"{k}\t{by_key[k]['code']}" for k in sorted(by_key))
                                  .encode()).hexdigest()[:16]
@@ -600,6 +651,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--check", action="store_true", help="redraw and compare, write nothing")
     parser.add_argument("--rtl-root", default=ROOT, help="tree whose rtl/ is drawn from")
+    parser.add_argument("--draw", type=int, action="append",
+                        help="repeat only this draw (1 upwards), for a tree that holds only it")
     args = parser.parse_args()
 
     path = os.path.join(ROOT, TABLE)
@@ -608,12 +661,23 @@ def main():
     differences = 0
     added = []
     first = 1
-    for number, (seed, control_rows, data_rows) in enumerate(DRAWS, 1):
+    for number, (seed, control_rows, data_rows, units) in enumerate(DRAWS, 1):
+        if args.draw and number not in args.draw:
+            first += control_rows + data_rows
+            continue
         earlier = {(r["file"], r["old"]) for r in rows + added if int(r["id"][1:]) < first}
-        drawn, size, pool_digest = draw(args.rtl_root, seed, control_rows, data_rows, earlier, first)
+        first += control_rows + data_rows
+        try:
+            drawn, size, pool_digest = draw(args.rtl_root, seed, control_rows, data_rows, units,
+                                            earlier, first - control_rows - data_rows)
+        except ValueError as error:
+            if number not in done and not args.check:
+                raise
+            differences += 1
+            print(f"draw {number}: cannot be drawn from this tree ({error})")
+            continue
         note = (f"# draw {number}: seed '{seed}', {control_rows} control and {data_rows} datapath "
                 f"rows from {size} candidate lines, pool {pool_digest}")
-        first += control_rows + data_rows
         if number not in done:
             notes.append(note)
             added += drawn
