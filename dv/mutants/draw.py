@@ -16,7 +16,7 @@ COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "test"]
 
 FORSTERITE_UNITS = ("regs", "queue", "slots", "derive", "seq", "dma", "intt", "mont", "garner",
                     "recon", "packer", "wrappers")
-NTT_UNITS = ("ntt_regs", "ntt_seq", "ntt_setup", "ntt_dma", "ntt_core", "ntt_unload")
+NTT_UNITS = ("ntt_ctrl", "ntt_setup", "ntt_dma", "ntt_core", "ntt_unload")
 
 # every draw stays in this list with its seed and the units it draws from, so a rerun repeats it,
 # and a later draw is a new entry with a new seed that only adds rows
@@ -39,8 +39,7 @@ UNITS = {
     "frs_recon": "recon", "frs_recon_lane": "recon",
     "frs_packer": "packer",
     "frs_fifo": "wrappers", "frs_ram_1r1w": "wrappers", "frs_ram_macro": "wrappers",
-    "frs_ntt_regs": "ntt_regs", "frs_ntt_queue": "ntt_regs",
-    "frs_ntt_seq": "ntt_seq",
+    "frs_ntt_regs": "ntt_ctrl", "frs_ntt_queue": "ntt_ctrl", "frs_ntt_seq": "ntt_ctrl",
     "frs_ntt_setup": "ntt_setup", "frs_ntt_setup_check": "ntt_setup",
     "frs_ntt_setup_table": "ntt_setup",
     "frs_ntt_dma_rd": "ntt_dma", "frs_ntt_dma_wr": "ntt_dma",
@@ -57,7 +56,7 @@ TEST_LISTS = {
     "intt": "dv/unit/intt/tests.list", "mont": "dv/unit/mont/tests.list",
     "garner": "dv/unit/recon/tests.list", "recon": "dv/unit/recon/tests.list",
     "packer": "dv/unit/recon/tests.list", "wrappers": "dv/unit/wrappers/tests.list",
-    "ntt_regs": "dv/ntt/top/tests.list", "ntt_seq": "dv/ntt/top/tests.list",
+    "ntt_ctrl": "dv/ntt/top/tests.list",
     "ntt_setup": "dv/ntt/unit/setup/tests.list", "ntt_dma": "dv/ntt/unit/dma/tests.list",
     "ntt_core": "dv/ntt/unit/core/tests.list", "ntt_unload": "dv/ntt/unit/unload/tests.list",
 }
