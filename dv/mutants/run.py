@@ -130,7 +130,8 @@ def outcome(tree, row, status, note, log):
     if log and os.path.exists(log):
         with open(log, errors="replace") as handle:
             text = handle.read()
-    if re.search(r"^\s*TEST (PASSED|FAILED)\b", text, re.M):
+    # a verdict given by $error follows the simulator's own prefix on its line
+    if re.search(r"\bTEST (PASSED|FAILED)\b", text):
         return "killed", os.path.relpath(log, os.path.dirname(os.path.dirname(tree)))
     if lint_fails(tree, row):
         return "no-build", "the mutated module does not compile"
