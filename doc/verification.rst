@@ -700,6 +700,52 @@ outcomes and the waivers. Of the thirty, 26 are killed by their tests, two
 are proved equivalent by SymbiYosys under the assumptions written in
 ``dv/formal/mutants/README.rst``.
 
+Thirty more rows (m31 to m60) were drawn from the RTL of the four-step NTT
+block alone, 15 of control logic and 15 of datapath. The rows of the DMA,
+setup, core and unload units run against their own unit lists and those of
+the register block, job queue and sequencer (ntt_ctrl) against the NTT
+top-level list, because these have no bench of their own. Each row was run
+with ``python3 dv/mutants/run.py --unit <unit> -j 3`` on the merged RTL of
+the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Rows
+     - Killed
+     - Survivors
+     - In ``make mutants``
+   * - ntt_ctrl
+     - 7
+     - 5
+     - m41, and m42 proved equivalent
+     - no, m41 survives
+   * - ntt_dma
+     - 7
+     - 6
+     - m49
+     - no, m49 survives
+   * - ntt_setup
+     - 5
+     - 5
+     - none
+     - yes
+   * - ntt_core
+     - 9
+     - 8
+     - m34, equivalent but not proved
+     - no, m34 is not proved
+   * - ntt_unload
+     - 2
+     - 2
+     - none
+     - yes
+
+m56 of the core was killed by ``core_overlap``, a rate check added for it.
+``dv/mutants/README.rst`` describes each survivor. No NTT row is waived,
+because the two waivers of the table are held by m05 and m09.
+
 ``make garner-fault`` (``dv/garner_fault/run.py``) plants one more fault by
 hand, on a copy of the tree: ``G_SPARE`` of ``frs_garner`` from 2 to 1,
 which issues the last step of each tile one cycle earlier, 18 cycles after
