@@ -98,11 +98,6 @@ Verification gaps
      - The bit is read only while the region is busy, and the load start
        that makes it busy clears the bit, so no test can kill it. The proof
        at ``frs_ntt_core`` did not finish in the time available.
-   * - Mutant m41 of ``frs_ntt_seq`` survives, so the rows of ntt_ctrl do not
-       run in ``make mutants``.
-     - With every unit already idle, ``ST_STOP``, ``ST_BARRIER`` and
-       ``ST_FINISH`` end after one cycle instead of two. No top-level test
-       or check looks at that cycle.
    * - Mutant m49 of ``frs_ntt_dma_rd`` survives, so the rows of ntt_dma do not
        run in ``make mutants``.
      - A beat taken under ``stop`` enters the first stage and is dropped at

@@ -706,7 +706,7 @@ setup, core and unload units run against their own unit lists and those of
 the register block, job queue and sequencer (ntt_ctrl) against the NTT
 top-level list, because these have no bench of their own. Each row was run
 with ``python3 dv/mutants/run.py --unit <unit> -j 3`` on the merged RTL of
-the block.
+the block, after the last change to its unit's files.
 
 .. list-table::
    :header-rows: 1
@@ -718,9 +718,9 @@ the block.
      - In ``make mutants``
    * - ntt_ctrl
      - 7
-     - 5
-     - m41, and m42 proved equivalent
-     - no, m41 survives
+     - 6
+     - m42, proved equivalent
+     - yes
    * - ntt_dma
      - 7
      - 6
@@ -742,7 +742,11 @@ the block.
      - none
      - yes
 
-m56 of the core was killed by ``core_overlap``, a rate check added for it.
+Two survivors were killed once a check was added for them: m56 of the core
+by ``core_overlap``, a cycles-a-limb bound, and m41 of the sequencer by
+``ntt_param_checks`` on the new two-cycle stop check of ``frs_ntt_seq_chk``.
+Every unit list of the block (``dv/ntt/unit/*/tests.list``) and the NTT
+top-level list passed unmutated on the same RTL.
 ``dv/mutants/README.rst`` describes each survivor. No NTT row is waived,
 because the two waivers of the table are held by m05 and m09.
 
