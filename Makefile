@@ -81,8 +81,6 @@ NTT_RTL_F := rtl/frs_ntt.f
 NTT_SVA_F := rtl/frs_ntt_sva.f
 NTT_TOP := frs_ntt_top
 
-LONG_LISTS += dv/ntt/top/long.list
-
 NTT_CONFIGS := default layout small
 NTT_PARAMS_default := LOG_N_MAX=17 NUM_LANES=16
 NTT_PARAMS_layout := LOG_N_MAX=13 NUM_LANES=4

@@ -19,8 +19,6 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 DEFAULT_LISTS = ["dv/unit/*/tests.list", "dv/top/tests.list", "dv/ntt/unit/*/tests.list",
                  "dv/ntt/top/tests.list"]
-# the NTT unit benches are optional, so their glob may match nothing
-OPTIONAL_LISTS = {"dv/ntt/unit/*/tests.list"}
 KNOWN_FILE = "dv/known_failures.txt"
 BUILD_LOCK = threading.Lock()
 SHARED_BUILDS = {}
@@ -82,7 +80,7 @@ def read_lists(patterns):
     tests = []
     for pattern in patterns:
         paths = sorted(glob.glob(os.path.join(ROOT, pattern)))
-        if not paths and pattern not in OPTIONAL_LISTS:
+        if not paths:
             raise FileNotFoundError(f"no test list matches {pattern}")
         for path in paths:
             rel = os.path.relpath(path, ROOT)
