@@ -407,9 +407,21 @@ module tb_intt;
       $error("flush came after the transform had ended");
       errors++;
     end
+    if (dut.valid_line_reg == 0) begin
+      $error("no butterfly in flight when the flush came");
+      errors++;
+    end
     repeat (3) @(negedge clk);
     flush = 1'b0;
-    @(negedge clk);
+
+    // the lane multipliers drain what they hold, and none of it is written
+    repeat (40) begin
+      @(negedge clk);
+      if (dut.u_poly_buf.xf_wr_en !== 1'b0) begin
+        $error("transform write to the polynomial buffer after the flush");
+        errors++;
+      end
+    end
     if (sb_busy || xf_busy || ul_busy || ul_valid || bf_issued != 0) begin
       $error("engine not idle after flush");
       errors++;

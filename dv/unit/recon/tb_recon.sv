@@ -394,6 +394,77 @@ module tb_recon;
         rm_neg_count(), cycles, real'(cycles) / (tiles * 256));
   endtask
 
+  // Horner steps and digit releases, timed from the digit reads of recon. The
+  // carry digit of step s is read from row L - 1 - s in the second cycle of
+  // the step, and step 1 reads the operand from row L - 1 in its first.
+  int     carry_row = -1;
+  int     carry_group = 0;
+  longint carry_cycle = 0;
+  bit     read_last = 1'b0;
+  bit     read_last_half = 1'b0;
+  int     read_last_row = 0;
+  int     read_last_group = 0;
+  int     steps_timed = 0;
+
+  function automatic int step_length(input int step, input bit last);
+    return last ? ((step > 3) ? step : 3) : ((step > 5) ? step : 5);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || flush || rc_start) begin
+      carry_row = -1;
+      read_last = 1'b0;
+    end else begin
+      if (dig_release) begin
+        checks++;
+        if (!(read_last && read_last_half == dig_release_half && read_last_row == 0 &&
+              read_last_group == 15)) begin
+          fail($sformatf("digit half %0d released other than in the cycle after its last read",
+                         dig_release_half));
+        end
+      end
+      if (dig_rd_en && (cur_lvl == 1 || dig_rd_row != cur_lvl - 1)) begin
+        if (carry_row > 0 && dig_rd_row == carry_row - 1 && dig_rd_group == carry_group) begin
+          automatic int step = cur_lvl - 1 - carry_row;
+          automatic int expected = step_length(step, 1'b0);
+          automatic longint gap = cycle - carry_cycle;
+          checks++;
+          steps_timed++;
+          if (dig_rd_row == 0 ? gap < expected : gap != expected) begin
+            fail($sformatf("L=%0d Horner step %0d took %0d cycles, %0d expected", cur_lvl, step,
+                           gap, expected));
+          end
+        end else if (carry_row == 0) begin
+          automatic int expected = step_length(cur_lvl - 1, 1'b1);
+          automatic longint gap = cycle - carry_cycle;
+          checks++;
+          if (gap < expected) begin
+            fail($sformatf("L=%0d last Horner step took %0d cycles, at least %0d expected",
+                           cur_lvl, gap, expected));
+          end
+        end
+        carry_row   = dig_rd_row;
+        carry_group = dig_rd_group;
+        carry_cycle = cycle;
+      end else if (dig_rd_en && carry_row == 0) begin
+        automatic int expected = step_length(cur_lvl - 1, 1'b1) - 1;
+        automatic longint gap = cycle - carry_cycle;
+        checks++;
+        if (gap < expected) begin
+          fail($sformatf("L=%0d last Horner step took %0d cycles, at least %0d expected", cur_lvl,
+                         gap + 1, expected + 1));
+        end
+        carry_row = -1;
+      end
+      read_last       = dig_rd_en;
+      read_last_half  = dig_rd_half;
+      read_last_row   = dig_rd_row;
+      read_last_group = dig_rd_group;
+    end
+  end
+
+  int flush_drained = 0;
+
   // a job cut short by flush, then a normal job
   task automatic run_flushed(input int lvl, input int tiles, input int flush_after);
     int words;
@@ -415,6 +486,21 @@ module tb_recon;
         flush <= 1'b1;
         repeat (3) @(posedge clk);
         flush <= 1'b0;
+      end
+      // the lane multipliers drain what they hold, and none of it is written
+      begin
+        int drained = 0;
+        repeat (flush_after + 1) @(posedge clk);
+        repeat (40) begin
+          @(posedge clk);
+          drained += (u_garner.lane_res_valid != 0);
+          flush_drained += (u_garner.lane_res_valid != 0);
+          checks++;
+          if (u_garner.u_temp.wr_en || u_garner.g_dig[0].u_dig.wr_en || u_garner.g_dig[1].u_dig.wr_en) begin
+            fail("garner buffer written after the flush");
+          end
+        end
+        $display("job %0d: %0d lane results after the flush, none written", job_index, drained);
       end
     join
     checks++;
@@ -471,6 +557,10 @@ module tb_recon;
         run_job(6, 2, 1, MIX_MIXED, 0, 25, 75, 20, cycles);
         run_flushed(2, 4, 300);
         run_job(2, 2, 1, MIX_MIXED, 0, 25, 75, 20, cycles);
+        checks++;
+        if (flush_drained == 0) begin
+          fail("no flush came with lane results in flight");
+        end
       end
       "random": begin
         int count = 40;
@@ -536,7 +626,8 @@ module tb_recon;
     repeat (5) @(posedge clk);
     run_suite(suite);
     if (errors == 0 && checks > 0) begin
-      $display("%0d checks", checks);
+      $display("%0d checks, %0d Horner steps timed, %0d digit halves released", checks, steps_timed,
+               dig_rel_seen);
       $display("TEST PASSED");
     end else begin
       $error("%0d errors in %0d checks", errors, checks);
