@@ -1044,7 +1044,53 @@ L_MAX 2 is built from 64 x 64 macros, the digit buffer at L_MAX 2 and the
 running values from 32 x 46 macros, and the other RAMs of the table from
 128 x 64 macros.
 
-Recon registers the multiplier operand, which makes
-a Horner step at least 5 cycles long, and centers in a separate result
-buffer from which a 16-coefficient staging register feeds the packer. ``rc_done`` pulses when the last coefficient
-enters the packer.
+Recon registers the multiplier operand and centers in a separate result
+buffer, from which a 16-coefficient staging register feeds the packer.
+``rc_done`` pulses when the last coefficient enters the packer.
+
+Recon evaluates a group in L - 1 Horner steps (one step at L = 1). Step s
+multiplies an accumulator of s limbs by q_(L-1-s) and adds the digit
+v_(L-1-s), and it issues one limb of the accumulator a cycle. A step reads
+limbs that the step before writes five cycles after reading them, and the
+last step of a group has no successor that reads them, so the cycles of a
+step are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - s < L - 1
+     - max(s, 5)
+   * - s = L - 1, the last of the group
+     - max(L - 1, 3), or more while the result buffer is not free
+
+A group of 16 coefficients at L = 24 thus takes 286 cycles when recon never
+waits for digits, 17.9 cycles per coefficient. The testbench of the recon
+unit list times every step from the digit reads of recon, which read the
+carry digit of step s from row L - 1 - s in the second cycle of the step,
+and fails on a step of another length.
+
+Recon reads a digit half for the last time when it reads the carry digit of
+the last step of group 15 of a tile, and pulses ``dig_release`` for that
+half in the next cycle. Garner clears ``dig_full`` of the half with the
+release, so it can start the next tile of that half one cycle after the
+pulse. The data of the last read leaves the RAM ``FRS_DIG_RD_LAT`` cycles
+after the read, before Garner writes the first digit of the new tile. The
+recon testbench fails when a release does not follow the last read of its
+half by exactly one cycle, and the bound checkers of both units
+(``a_recon_reads_full``, ``a_own_reads_free`` and ``a_reads_full``) fail on
+a read of a half that the reading unit does not own, in every test that
+contains the units.
+
+A flush masks every buffer write that the transform and Garner pipelines
+still hold. The multipliers have no flush input and finish the products
+they hold, but the writes are enabled from valid bits that the flush clears
+(the group valid line and the bank write registers of the transform engine,
+and the slot pipeline and result delay line of Garner), never from the
+multiplier outputs. A job after a flush therefore finds the polynomial
+buffer, the digit buffer and the running values written by itself alone.
+``intt_flush`` and ``recon_flush`` flush the engines in the middle of a job
+with products in flight and fail on any write to these buffers in the 40
+cycles after the flush. At the top level, ``abort`` aborts a job in each
+phase and checks the jobs that follow against the reference model.

@@ -133,9 +133,3 @@ Design weaknesses
        cannot share a word. The job and completion queues and the unload
        buffer (16 by 166, 16 by 77 and 8 by 144 bits) are read without a
        clock edge and stay in flip-flops too.
-   * - The specification does not state whether a flush masks lane writes
-       still in the transform or Garner pipelines, when the digit half is
-       released to Garner, or the cycles of a Horner step as a function of
-       the accumulator length.
-     - Found by the review of the shared Garner buffers and not worked
-       through. The tests of abort, reset and the reconstruction rate pass.

@@ -247,6 +247,16 @@ or fewer than 2 cycles after the first cycle in which it could be read. It
 prints the fewest spare cycles seen, which is 2 in every recon unit test
 from L = 3 (the last step of a tile).
 
+The recon testbench also times every Horner step from the digit reads of
+recon and checks that each digit half is released in the cycle after its
+last read, against the step lengths and release rule of the
+microarchitecture (Garner, reconstruction and packer). ``intt_flush`` and
+``recon_flush`` flush their engines in the middle of a job with products in
+the multipliers, and fail on any write to the polynomial buffer, the digit
+buffer or the running values in the 40 cycles after the flush. The
+testbench of ``recon_flush`` also fails when no flush of the run comes with
+lane results in flight.
+
 The limb unit of the derivation engine is also tested alone, with the write
 queue of ``frs_derive`` in its testbench. The consumer of the queue stands in
 for the constant RAM port. In ``derive_queue_pressure`` it stalls at random
