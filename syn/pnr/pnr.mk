@@ -36,9 +36,10 @@ PNR_FLOW_VARS = \
 .PHONY: pnr pnr-units pnr-report pnr-top pnr-top-layout pnr-top-report $(addprefix pnr-,$(PNR_UNITS))
 .SECONDARY: $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/inputs/$(unit).sdc $(PNR_DIR)/inputs/$(unit).v)
 
-# The whole top is the layout of the block. The units are still laid out on
-# their own, because the equivalence checks of routed netlists read their runs.
-# The reports and checks run even when a layout misses, so every result is printed.
+# The whole top is the layout of the block, and its routed netlist is the one
+# proved. The units are still laid out on their own until that proof has
+# passed. The reports and checks run even when a layout misses, so every
+# result is printed.
 pnr: pnr-top-layout $(addprefix pnr-,$(PNR_UNITS))
 	@status=0; \
 	$(MAKE) pnr-top-report || status=1; \
@@ -80,9 +81,6 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(PNR_DIR)/inputs/%.v $(PNR_DIR)/inputs/%
 
 # whole top, with the units kept as modules of the netlist
 
-PNR_TOP_PARAMS ?= $(PARAMS_pnr)
-PNR_TOP_INPUTS := $(PNR_DIR)/inputs/frs_top
-
 # The reset net is ideal in synthesis only, because layout builds its tree.
 $(PNR_DIR)/inputs/frs_top.sdc: $(PNR_TOP_SDC)
 	@mkdir -p $(dir $@)
@@ -90,20 +88,20 @@ $(PNR_DIR)/inputs/frs_top.sdc: $(PNR_TOP_SDC)
 	grep -q create_clock $@.tmp
 	mv $@.tmp $@
 
+# the netlist of make synth-pnr, which keeps the units and the modules of
+# PNR_KEEP with the ports of the text, so that the sign-off proves the
+# netlist that was laid out
 $(PNR_DIR)/inputs/frs_top.v: $(PNR_TOP_SDC) $(wildcard rtl/*.v rtl/*.vh)
-	rm -rf $(PNR_TOP_INPUTS)
-	mkdir -p $(PNR_TOP_INPUTS)
-	$(call SYNTH_RUN,frs_top,$(PNR_TOP_INPUTS),$(SYNTH_SOURCES) sdc=$(PNR_TOP_SDC) reset=rst_n \
-	  threads=$(SYNTH_THREADS) $(foreach p,$(PNR_TOP_PARAMS),$(call SYNTH_PARAM,$(p))) \
-	  $(SYNTH_KEEP_UNITS)) > $(PNR_TOP_INPUTS)/synth.log 2>&1 \
-	  || { tail -n 20 $(PNR_TOP_INPUTS)/synth.log; exit 1; }
-	cp $(PNR_TOP_INPUTS)/frs_top.v $@
+	$(MAKE) synth-pnr
+	@mkdir -p $(dir $@)
+	cp $(BUILD)/synth/pnr/frs_top.v $@.tmp
+	mv $@.tmp $@
 
 pnr-top: pnr-top-layout
 	$(MAKE) pnr-top-report
 
 pnr-top-layout: $(PNR_DIR)/inputs/frs_top.v $(PNR_DIR)/inputs/frs_top.sdc
-	@echo "layout frs_top: $(PNR_TOP_PARAMS)"
+	@echo "layout frs_top"
 	@rm -rf $(PNR_DIR)/frs_top
 	@mkdir -p $(PNR_DIR)/frs_top
 	@test -x "$(PNR_OPENROAD_EXE)" || { echo "the router is not installed"; exit 1; }
@@ -114,4 +112,4 @@ pnr-top-layout: $(PNR_DIR)/inputs/frs_top.v $(PNR_DIR)/inputs/frs_top.sdc
 	@cat $(PNR_DIR)/frs_top/flow.status
 
 pnr-top-report:
-	$(PYTHON) syn/pnr/report.py $(PNR_DIR) --top frs_top
+	$(PYTHON) syn/pnr/report.py $(PNR_DIR) --top frs_top --parts $(PNR_KEEP)

@@ -122,8 +122,9 @@ def last_slack(logs):
     return f", worst slack at {stage} {setup:.1f} setup {hold:.1f} hold"
 
 
-def kept_units(path, top):
-    """Fail unless the routed netlist holds every unit as a module instanced in the top."""
+def kept_units(path, top, parts):
+    """Fail unless the routed netlist holds every unit as a module instanced in
+    the top, and every part as a module."""
     text = read_text(path)
     modules = {}
     for match in re.finditer(r"^module\s+(\S+?)\s*\((.*?)^endmodule", text, re.M | re.S):
@@ -137,9 +138,13 @@ def kept_units(path, top):
              if len(re.findall(rf"^\s*{unit}\s+\S+\s*\(", modules[top], re.M)) != 1]
     if loose:
         raise ReportError(f"units not instanced once in {top} of {path}: {', '.join(loose)}")
+    lost = [part for part in parts
+            if not any(name == part or name.startswith(part + "__") for name in modules)]
+    if lost:
+        raise ReportError(f"parts not kept in {path}: {', '.join(lost)}")
 
 
-def unit_figures(pnr_dir, unit, top=False):
+def unit_figures(pnr_dir, unit, top=False, parts=()):
     work = pnr_dir / unit
     reports = work / "reports" / "asap7" / unit / "base"
     logs = work / "logs" / "asap7" / unit / "base"
@@ -157,7 +162,7 @@ def unit_figures(pnr_dir, unit, top=False):
         raise ReportError(f"flow ended with status {status} after {seconds} s{reached}"
                           f"{last_slack(logs)}, see {work / 'flow.log'}")
     if top:
-        kept_units(results / "6_final.v", unit)
+        kept_units(results / "6_final.v", unit, parts)
     slack, nets, drawn = parse_unit_report(reports / "6_unit.rpt")
     drc = count_drc(reports / "5_route_drc.rpt")
     drc_metric = read_metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
@@ -200,6 +205,8 @@ def main():
     parser.add_argument("--top", action="store_true",
                         help="the runs are of the whole top, whose routed netlist "
                         "must keep every unit as a module")
+    parser.add_argument("--parts", nargs="*", default=[],
+                        help="modules below the units that the routed top must keep")
     args = parser.parse_args()
     header = ["unit", "cells", "area", "util"]
     for corner in CORNERS:
@@ -210,7 +217,7 @@ def main():
     failed = 0
     for unit in args.units:
         try:
-            figures = unit_figures(args.pnr_dir, unit, args.top)
+            figures = unit_figures(args.pnr_dir, unit, args.top, args.parts)
         except ReportError as error:
             print(f"{unit} | FAIL: {error}")
             failed += 1
