@@ -36,6 +36,8 @@ EQUIV_BUDGET_frs_intt.frs_twiddle := 2400
 EQUIV_BUDGET_frs_intt.frs_poly_buf := 1800
 EQUIV_BUDGET_frs_intt.frs_intt_unload := 600
 EQUIV_BUDGET_frs_intt.frs_intt_agen := 600
+EQUIV_BUDGET_frs_garner.frs_garner_lane := 900
+EQUIV_BUDGET_frs_garner.frs_mont_mul-garner := 900
 job_budget = $(or $(EQUIV_BUDGET_$(notdir $(1))),$(EQUIV_BUDGET))
 
 # The synthesized layout build comes from the synthesis targets where they
@@ -46,10 +48,9 @@ else
 SYNTH_PNR_NETLIST ?= $(SIGNOFF_DIR)/synth/frs_top.v
 endif
 
-# routed units, with UNIT standing for the unit's name
+# routed netlist of the whole top
 PNR_DIR ?= $(abspath $(BUILD))/pnr
-PNR_UNITS ?= $(SIGNOFF_UNITS)
-PNR_NETLIST_PATTERN ?= $(PNR_DIR)/UNIT/results/asap7/UNIT/base/6_final.v
+PNR_TOP_NETLIST ?= $(PNR_DIR)/frs_top/results/asap7/frs_top/base/6_final.v
 
 SIGNOFF_UNITS := frs_regs frs_queue frs_slots frs_derive frs_seq frs_dma_rd frs_dma_wr \
   frs_intt frs_garner frs_recon frs_packer
@@ -85,6 +86,9 @@ UNIT_PARAMS_frs_twiddle := LOG_N_MAX NUM_BF
 UNIT_PARAMS_frs_poly_buf := LOG_N_MAX NUM_BF
 UNIT_PARAMS_frs_intt_unload := LOG_N_MAX
 UNIT_PARAMS_frs_intt_agen := LOG_N_MAX NUM_BF
+EQUIV_PARTS_frs_garner := frs_garner_lane frs_mont_mul-garner
+# MQ_SPLIT of the Garner lanes (FRS_GARNER_MQ_SPLIT) does not show at the ports
+EQUIV_PART_G_frs_mont_mul-garner := A_W=38 TAG_W=1 MQ_SPLIT=1
 
 part_module = $(firstword $(subst -, ,$(1)))
 part_modules = $(sort $(foreach p,$(EQUIV_PARTS_$(1)),$(call part_module,$(p))))
@@ -108,14 +112,14 @@ $(BUILD)/synth/pnr/frs_top.v:
 	$(MAKE) synth-pnr
 endif
 
-# own synthesis, the units kept with the ports of the RTL
+# own synthesis, the units and their parts kept with the ports of the RTL
 $(SIGNOFF_DIR)/synth/frs_top.v:
 	@mkdir -p $(SIGNOFF_DIR)/synth
 	echo 'create_clock -name clk -period 2600 [get_ports clk]' > $(SIGNOFF_DIR)/synth/clock.sdc
 	gatesyn --top frs_top $(addprefix --lib ,$(SIGNOFF_LIBS)) --threads $(SIGNOFF_THREADS) \
 	  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --sdc $(SIGNOFF_DIR)/synth/clock.sdc \
 	  --same-polarity --apart-behind-keeps -D FRS_MACROS -I rtl -f $(RTL_F) rtl/frs_ram_macro.v \
-	  $(addprefix -G ,$(PARAMS_pnr)) $(addprefix --keep ,$(SIGNOFF_UNITS)) --keep-ports \
+	  $(addprefix -G ,$(PARAMS_pnr)) $(addprefix --keep ,$(SIGNOFF_UNITS) $(PNR_KEEP)) --keep-ports \
 	  -o $@.tmp > $(SIGNOFF_DIR)/synth/synth.log 2>&1 \
 	  || { tail -20 $(SIGNOFF_DIR)/synth/synth.log; exit 1; }
 	mv $@.tmp $@
@@ -152,31 +156,28 @@ define equiv_summary
 	if [ $$status -ne 0 ]; then echo "equivalence: FAILED"; exit 1; fi; echo "equivalence: all proved"
 endef
 
-SYNTH_PARTS := $(foreach u,$(SIGNOFF_UNITS),$(call unit_parts,$(u)))
-PNR_PARTS := $(foreach u,$(PNR_UNITS),$(call unit_parts,$(u)))
-SYNTH_JOBS := $(addprefix synth/,$(SIGNOFF_UNITS) $(SYNTH_PARTS) frs_top)
-PNR_JOBS := $(addprefix pnr/,$(PNR_UNITS) $(PNR_PARTS))
+EQUIV_PARTS := $(foreach u,$(SIGNOFF_UNITS),$(call unit_parts,$(u)))
+SYNTH_JOBS := $(addprefix synth/,$(SIGNOFF_UNITS) $(EQUIV_PARTS) frs_top)
+PNR_JOBS := $(addprefix pnr/,$(SIGNOFF_UNITS) $(EQUIV_PARTS) frs_top)
 
 .PHONY: $(addprefix equiv-,$(SYNTH_JOBS) $(PNR_JOBS))
 
-$(foreach u,$(SIGNOFF_UNITS),$(eval equiv-synth/$(u): $(SYNTH_PNR_NETLIST) \
+# Both netlists are proved alike: each part alone, each unit with its parts as
+# black boxes, and frs_top with the units as black boxes.
+# $(1): job folder, $(2): netlist, $(3): prerequisite that makes the netlist
+define equiv_netlist_rules
+$(foreach u,$(SIGNOFF_UNITS),$(eval equiv-$(1)/$(u): $(3) \
   $(if $(filter $(u),$(EQUIV_STAGE_UNITS)),$(SIGNOFF_DIR)/stages/$(u)/ladder.txt) ; \
-  $$(call equiv_job,synth/$(u),$(SYNTH_PNR_NETLIST),--unit $(u) $$(call unit_g,$(u)) $$(call unit_boxes,$(u)))))
+  $$(call equiv_job,$(1)/$(u),$(2),--unit $(u) $$(call unit_g,$(u)) $$(call unit_boxes,$(u)))))
+$(foreach u,$(SIGNOFF_UNITS),$(foreach p,$(EQUIV_PARTS_$(u)),$(eval equiv-$(1)/$(u).$(p): $(3) ; \
+  $$(call equiv_job,$(1)/$(u).$(p),$(2),$$(call part_args,$(u),$(p))))))
+$(eval equiv-$(1)/frs_top: $(3) ; \
+  $$(call equiv_job,$(1)/frs_top,$(2),--unit frs_top $$(call unit_g,frs_top) \
+  $$(addprefix --blackbox ,$$(SIGNOFF_UNITS))))
+endef
 
-$(foreach u,$(SIGNOFF_UNITS),$(foreach p,$(EQUIV_PARTS_$(u)),$(eval equiv-synth/$(u).$(p): $(SYNTH_PNR_NETLIST) ; \
-  $$(call equiv_job,synth/$(u).$(p),$(SYNTH_PNR_NETLIST),$$(call part_args,$(u),$(p))))))
-
-equiv-synth/frs_top: $(SYNTH_PNR_NETLIST)
-	$(call equiv_job,synth/frs_top,$(SYNTH_PNR_NETLIST),--unit frs_top $(call unit_g,frs_top) \
-	  $(addprefix --blackbox ,$(SIGNOFF_UNITS)))
-
-$(foreach u,$(PNR_UNITS),$(eval equiv-pnr/$(u): \
-  $(if $(filter $(u),$(EQUIV_STAGE_UNITS)),$(SIGNOFF_DIR)/stages/$(u)/ladder.txt) ; \
-  $$(call equiv_job,pnr/$(u),$(subst UNIT,$(u),$(PNR_NETLIST_PATTERN)),--unit $(u) $$(call unit_g,$(u)) \
-  $$(call unit_boxes,$(u)))))
-
-$(foreach u,$(PNR_UNITS),$(foreach p,$(EQUIV_PARTS_$(u)),$(eval equiv-pnr/$(u).$(p): ; \
-  $$(call equiv_job,pnr/$(u).$(p),$(subst UNIT,$(u),$(PNR_NETLIST_PATTERN)),$$(call part_args,$(u),$(p))))))
+$(call equiv_netlist_rules,synth,$(SYNTH_PNR_NETLIST),$(SYNTH_PNR_NETLIST))
+$(call equiv_netlist_rules,pnr,$(PNR_TOP_NETLIST),)
 
 # every job runs, and the summary fails if any was not proved
 equiv-synth: $(SYNTH_PNR_NETLIST)
@@ -187,12 +188,14 @@ equiv-pnr:
 	-@$(MAKE) --no-print-directory -k $(addprefix equiv-,$(PNR_JOBS))
 	$(call equiv_summary,$(PNR_JOBS),$(SIGNOFF_DIR)/equiv-pnr.txt)
 
-# gate-level simulation: the netlist top is renamed so that the shell in
-# dv/gls takes the testbench's parameters
-$(SIGNOFF_DIR)/gls/frs_top_gates.v: $(SYNTH_PNR_NETLIST)
+# gate-level simulation of the routed netlist: its top is renamed so that the
+# shell in dv/gls takes the testbench's parameters
+GLS_NETLIST ?= $(PNR_TOP_NETLIST)
+
+$(SIGNOFF_DIR)/gls/frs_top_gates.v: $(GLS_NETLIST)
 	@mkdir -p $(dir $@)
-	sed 's/^module frs_top(/module frs_top_gates(/' $< > $@.tmp
-	@test "$$(grep -c '^module frs_top_gates(' $@.tmp)" = 1 || { echo "no module frs_top in $<"; exit 1; }
+	sed -E 's/^module frs_top( *)\(/module frs_top_gates\1(/' $< > $@.tmp
+	@test "$$(grep -cE '^module frs_top_gates *\(' $@.tmp)" = 1 || { echo "no module frs_top in $<"; exit 1; }
 	mv $@.tmp $@
 
 $(SIGNOFF_DIR)/gls/libmodel.so: $(GLS_C)

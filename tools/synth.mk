@@ -3,9 +3,9 @@
 SYNTH_RUN = $(SYNTH_BIN) tools/synth.tcl top=$(1) out=$(2) $(3)
 SYNTH_PARAM = param=$(1)
 SYNTH_KEEP_UNITS := keep=units
-# modules below the units that the layout keeps (PNR_KEEP_<unit>) and the
+# modules below the units that the layout keeps (PNR_KEEP) and the
 # sign-off proves one by one
-SYNTH_KEEP_PARTS = $(foreach unit,$(PNR_UNITS),$(addprefix keep=,$(PNR_KEEP_$(unit))))
+SYNTH_KEEP_PARTS = $(addprefix keep=,$(PNR_KEEP))
 SYNTH_STAGES = stages=$(1)
 
 # slack by the layout estimate, from the log: $(1) log, $(2) output file

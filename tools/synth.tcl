@@ -31,7 +31,7 @@ if {[llength $lists] + [llength $files] == 0} {
   error "synth.tcl: no source given"
 }
 
-# units of frs_top, kept with the ports of the text for the unit-by-unit layout
+# units of frs_top, kept with the ports of the text so that each is proved alone
 set units {frs_regs frs_queue frs_slots frs_derive frs_seq frs_dma_rd frs_dma_wr
   frs_intt frs_garner frs_recon frs_packer}
 
