@@ -13,31 +13,30 @@ Unmet targets and failing checks
 
    * - Item
      - State
-   * - The equivalence of ``frs_garner`` is undecided in both its netlists
-       (``make equiv-synth``, ``make equiv-pnr``).
-     - Both jobs ran out of their 3,600 s budget on the shared Garner buffers
-       (the RTL before K_i - v_j was moved into the operand stage), with the
-       open points at the pins of the register file macros. On the
-       synthesized netlist of the RTL before the Garner issue order change
-       the job ran out of 2,700 s on four threads with 13,526 points open,
-       the first the write enable of a tile macro. No job has run on the RTL
-       with the pair order and the Garner multiplier stage. ``make signoff``
-       and ``make pnr`` fail while it is undecided. Every other unit, the
-       parts of ``frs_intt`` and the ``frs_top`` wiring are proved.
+   * - The whole top of the final RTL has not been laid out, so the proof of
+       its routed netlist (``make equiv-pnr``) and the gate-level test and
+       the reset test on it (``make gls``, ``make reset-x``) have no result,
+       and ``make pnr`` and ``make signoff`` are not shown to pass.
+     - ``make pnr-top`` was started with the parts of ``frs_intt`` and
+       ``frs_garner`` kept as modules, once on the RTL before the Garner
+       issue order change and once on the final RTL, on an 8-core machine
+       with a load of up to 65. The first run was stopped in clock tree
+       synthesis after 47 minutes so that the final RTL could be laid out,
+       and the second in floorplanning after 15 minutes, when it could no
+       longer finish in the time left. The routed proof and the gate-level
+       targets have therefore never run on a routed netlist with the parts
+       kept. The gate-level test and the reset test pass on the synthesized
+       netlist of the final RTL (``make gls reset-x
+       GLS_NETLIST=build/synth/pnr/frs_top.v``). The whole top of the RTL before the
+       Garner change, with both units flat, routed and met 2.60 ns at both
+       corners.
    * - ``frs_intt`` laid out on its own, with its parts kept as modules,
        misses setup at WC by 5.6 ps (total -9.7 ps), from the input
        ``ld_addr`` to a write data register of the polynomial buffer.
      - The path starts at an input with the unit port budget of 40% of the
        period. In the whole top, where the same path has its real source,
-       every path meets. ``make pnr-report`` fails on this unit.
-   * - The routed netlist of the whole top is not checked for equivalence,
-       and the routed ``frs_garner`` of the unit-by-unit layout is of the RTL
-       before K_i - v_j was moved into the operand stage. The layouts, the
-       gate-level test and the reset test are of the RTL before the Garner
-       issue order and multiplier stage were changed.
-     - The routed units are proved from their own layouts. ``frs_intt`` is
-       flat inside the whole top, so its parts cannot be proved from that
-       netlist. The final Garner RTL is laid out only inside the whole top.
+       every path meets. ``make pnr-report`` fails on this unit. The units are
+       still laid out on their own until the routed whole top is proved.
 
 Verification gaps
 -----------------

@@ -46,7 +46,7 @@ and verified with a SystemVerilog testbench and a C reference model.
 | doc/verification.rst | testbenches, reference model, test lists, coverage, proofs, mutants |
 | doc/design_review.rst | review findings and the tests that cover them |
 | doc/known_issues.rst | unmet targets, failing checks and weaknesses |
-| syn/pnr/README.rst | the layout of the layout build, unit by unit |
+| syn/pnr/README.rst | the layout of the layout build and its routed netlist |
 | dv/gls/README.rst | the gate-level test and the reset test of the netlist |
 | sw/include/frs_regs.h | register header for software |
 | tools/README.rst | tool versions and which tool runs each step |
@@ -58,12 +58,15 @@ Every feature of the interface specification is built and tested, and no
 data corruption or hang is known. `make synth` passes: both builds meet
 2.60 ns after the 80 ps setup uncertainty, since the Garner issue order
 interleaves two rows and the Garner multiplier forms m q over one more stage
-(doc/architecture.rst). Two sign-off checks are not met: the equivalence of
-`frs_garner` with its RTL is undecided, and `frs_intt` laid out on its own
-misses WC setup by 5.6 ps at an input. `make signoff` and `make pnr`
-therefore fail. The layout, equivalence and gate-level figures below are of
-the RTL before the Garner change. doc/known_issues.rst lists the checks with
-their figures.
+(doc/architecture.rst). On the synthesized netlist of the final
+RTL, `frs_garner` is proved in parts, and so are every other unit, the parts
+of `frs_intt` and the `frs_top` wiring, but for `frs_recon`, whose job had
+not ended when this was written. The whole top of the final RTL
+has not been laid out to the end, so the proof of the routed netlist, the
+gate-level test and the reset test on it have no result, and `make pnr` and
+`make signoff` are not shown to pass. `frs_intt` laid out on its own still
+misses WC setup by 5.6 ps at an input. doc/known_issues.rst lists the checks
+with their figures.
 
 ## Building and testing
 
@@ -83,17 +86,19 @@ runs it. The targets it runs are the first eight of this table.
 | `make test-extra` | the unit testbenches under the second simulator |
 | `make synth` | synthesis of the default and the layout build for ASAP7 at the slow corner (`synth-full`, `synth-pnr`) |
 | `make pnr` | layout of the whole top and of every unit of the layout build, then `make signoff` |
-| `make signoff` | equivalence of the synthesized and routed netlists, the gate-level test and the reset test from X |
+| `make signoff` | equivalence of the synthesized and routed netlists with the RTL, and the gate-level test and the reset test from X on the routed netlist |
 | `make garner-fault` | the Garner issue distance shortened by one cycle on a copy of the tree, which the Garner checker must catch |
 
 `make synth`, `make pnr` and `make signoff` run outside CI. The shipped
 builds are the default (LOG_N_MAX 16, L_MAX 24, NUM_BF 8), the layout build
 (LOG_N_MAX 12, L_MAX 6), LOG_N_MAX 10 with L_MAX 2 and NUM_BF 2, and NUM_BF 4.
 The full size is synthesized and timed by `make synth`. The layout runs at
-the layout build only. `make pnr` lays out the whole top, with the units
-kept as modules, and every unit on its own, because the equivalence checks of
-the routed netlists read the unit layouts (syn/pnr/README.rst). The tools
-used for each step are listed in tools/README.rst.
+the layout build only. `make pnr` lays out the whole top as one block, with
+the units, and the parts of `frs_intt` and `frs_garner`, kept as modules, so
+that the routed netlist is proved module by module. It still lays out every
+unit on its own as well, until the routed whole top has been proved
+(syn/pnr/README.rst). The tools used for each step are listed in
+tools/README.rst.
 
 ## Measured results
 
@@ -153,13 +158,15 @@ estimate, which counts the buffers, wires and clock tree that layout adds.
 | Build | Worst setup slack | Cells | Area | Make target |
 |---|---|---|---|---|
 | default (LOG_N_MAX 16, L_MAX 24, NUM_BF 8) | +17 ps | 766,077 | 463,491 um^2 | `make synth-full` |
-| layout (LOG_N_MAX 12, L_MAX 6, NUM_BF 8) | +9 ps | 676,665 | 137,504 um^2 | `make synth-pnr` |
+| layout (LOG_N_MAX 12, L_MAX 6, NUM_BF 8) | +10 ps | 677,213 | 137,505 um^2 | `make synth-pnr` |
 
 The latest path of the default build runs in `frs_garner`, from the read
 register of a digit macro to the K_i - v_j operand register of a lane, and
-that of the layout build in a Garner lane multiplier, from its register of
-the inverse to a partial product of a b. Both runs are of the RTL with the
-Garner issue order of two interleaved rows (commit 6161299).
+that of the layout build in a multiplier of a butterfly lane, from the
+product a b to a partial product of m q. Both runs are of the final RTL,
+and the layout build keeps the parts of `frs_intt` and `frs_garner` as
+modules, which is the netlist that `make pnr-top` lays out and `make
+equiv-synth` proves.
 
 Cells and area by unit, from the same runs (area in um^2):
 
@@ -169,20 +176,22 @@ Cells and area by unit, from the same runs (area in um^2):
 | frs_queue | 14,118 | 2,068.3 | 14,118 | 2,068.1 |
 | frs_slots | 29,476 | 13,107.3 | 8,814 | 3,468.6 |
 | frs_derive | 51,858 | 8,088.8 | 47,963 | 7,524.4 |
-| frs_seq | 21,514 | 3,191.3 | 11,160 | 1,623.3 |
+| frs_seq | 21,514 | 3,191.3 | 11,171 | 1,623.6 |
 | frs_dma_rd | 6,220 | 921.3 | 6,226 | 918.5 |
 | frs_dma_wr | 2,464 | 1,264.7 | 2,464 | 1,264.6 |
 | frs_intt | 243,625 | 336,512.8 | 306,704 | 64,074.7 |
-| frs_garner | 184,260 | 65,009.8 | 180,950 | 41,389.2 |
-| frs_recon | 203,563 | 32,146.3 | 93,936 | 14,571.7 |
+| frs_garner | 184,260 | 65,009.8 | 180,979 | 41,349.4 |
+| frs_recon | 203,563 | 32,146.3 | 94,444 | 14,612.3 |
 | frs_packer | 7,896 | 1,032.6 | 3,246 | 453.0 |
 | frs_top glue | 11 | 1.0 | 11 | 1.0 |
 
-The layout and equivalence figures below, and the gate-level and reset
-tests, are of the RTL before the Garner issue order and multiplier stage
-were changed, which changed `frs_garner`, `frs_garner_lane`, `frs_mont_mul`
-and `frs_mul36` (the last two only where the Garner lanes set `MQ_SPLIT`).
-They have not been run again on this RTL.
+The layout figures below are of the RTL before the Garner issue order and
+multiplier stage were changed, which changed `frs_garner`,
+`frs_garner_lane`, `frs_mont_mul` and `frs_mul36` (the last two only where
+the Garner lanes set `MQ_SPLIT`), and of a netlist in which the parts of
+`frs_intt` and `frs_garner` were not kept as modules. The whole top of the
+final RTL with its parts kept has not been laid out to the end
+(doc/known_issues.rst).
 
 The layout build is laid out whole by `make pnr-top`, at 2.60 ns with the
 same 80 ps setup uncertainty and the port delays of the top-level
@@ -217,21 +226,42 @@ neighbours (`make pnr-units`, figures printed by `make pnr-report`):
 from the input `ld_addr`. The `frs_garner` row is of the RTL before K_i - v_j
 was moved into its operand stage. doc/known_issues.rst lists both.
 
-Equivalence of the layout build's netlists with the RTL (`make equiv-synth`,
-`make equiv-pnr`), each job within the budget that tools/README.rst gives:
+Equivalence of the synthesized netlist of the final RTL with the RTL, by
+the jobs of `make equiv-synth`, each within the budget that tools/README.rst
+gives. A
+unit with parts is proved as each part alone and as the unit with its parts
+as black boxes. The run times are those of a machine with a load of up to
+65 on 8 cores.
 
-| Unit | Synthesized netlist | Routed unit netlist |
-|---|---|---|
-| frs_regs, frs_queue, frs_seq, frs_slots, frs_dma_rd, frs_dma_wr, frs_packer, frs_derive, frs_recon | proved | proved |
-| frs_intt, as its six parts and its wiring with the parts as black boxes | proved | proved |
-| frs_garner | undecided (3,593 s of 3,600 s; on the final netlist 2,691 s of 2,700 s) | undecided (3,589 s of 3,600 s) |
-| frs_top wiring, units as black boxes | proved | not run on the whole-top layout |
+| Job | Result | Time (s) | Budget (s) |
+|---|---|---|---|
+| frs_regs | proved | 5 | 3,600 |
+| frs_queue | proved | 13 | 3,600 |
+| frs_slots | proved | 59 | 3,600 |
+| frs_derive | proved | 1,041 | 3,600 |
+| frs_seq | proved | 38 | 3,600 |
+| frs_dma_rd | proved | 11 | 3,600 |
+| frs_dma_wr | proved | 13 | 3,600 |
+| frs_intt: frs_intt_bf | proved | 17 | 600 |
+| frs_intt: frs_mont_mul-lane | proved | 41 | 900 |
+| frs_intt: frs_mont_mul-twiddle | proved | 49 | 900 |
+| frs_intt: frs_twiddle | proved | 1,067 | 2,400 |
+| frs_intt: frs_poly_buf | proved | 822 | 1,800 |
+| frs_intt: frs_intt_unload | proved | 18 | 600 |
+| frs_intt: frs_intt_agen | proved | 6 | 600 |
+| frs_intt, parts as black boxes | proved | 7 | 600 |
+| frs_garner: frs_garner_lane | proved | 8 | 900 |
+| frs_garner: frs_mont_mul-garner | proved | 45 | 900 |
+| frs_garner, parts as black boxes | proved | 42 | 3,600 |
+| frs_recon | not finished when this table was written (1,740 s) | - | 3,600 |
+| frs_packer | proved | 11 | 3,600 |
+| frs_top wiring, units as black boxes | proved | 8 | 3,600 |
 
-These jobs ran on the netlists of the RTL before K_i - v_j was moved into
-the Garner operand stage, which changed `frs_garner` alone. On the
-synthesized netlist of the final RTL, the six parts and the wiring of
-`frs_intt` and the `frs_top` wiring were proved again. The gate-level test
-(`make gls`, ntt_n10_l3_signed at the layout build, every word checked) and
-the reset test from X (`make reset-x`, with resets of 1 and 8 cycles) pass on
-the synthesized netlist of the final RTL. Because the equivalence of
-`frs_garner` is undecided, `make signoff`, and with it `make pnr`, fails.
+The routed netlist is proved by the same jobs (`make equiv-pnr`), which
+have not run, because no whole-top layout of the final RTL has finished.
+For the same reason the gate-level test and the reset test from X ran on the
+synthesized netlist of the final RTL (`make gls reset-x
+GLS_NETLIST=build/synth/pnr/frs_top.v`) and not on the routed one:
+`ntt_n10_l3_signed` passes with every scratch and output word checked
+(229 s), and the reset test passes with resets of 1 and 8 cycles (31 s and
+45 s).
