@@ -58,10 +58,9 @@ Every feature of the interface specification is built and tested, and no
 data corruption or hang is known. `make synth` passes: both builds meet
 2.60 ns after the 80 ps setup uncertainty, since the Garner issue order
 interleaves two rows and the Garner multiplier forms m q over one more stage
-(doc/architecture.rst). On the synthesized netlist of the final
-RTL, `frs_garner` is proved in parts, and so are every other unit, the parts
-of `frs_intt` and the `frs_top` wiring, but for `frs_recon`, whose job had
-not ended when this was written. The whole top of the final RTL
+(doc/architecture.rst). On the synthesized netlist of the final RTL,
+`frs_garner` is proved in parts, as are every other unit, the parts of
+`frs_intt` and the `frs_top` wiring. The whole top of the final RTL
 has not been laid out to the end, so the proof of the routed netlist, the
 gate-level test and the reset test on it have no result, and `make pnr` and
 `make signoff` are not shown to pass. `frs_intt` laid out on its own still
@@ -253,7 +252,7 @@ as black boxes. The run times are those of a machine with a load of up to
 | frs_garner: frs_garner_lane | proved | 8 | 900 |
 | frs_garner: frs_mont_mul-garner | proved | 45 | 900 |
 | frs_garner, parts as black boxes | proved | 42 | 3,600 |
-| frs_recon | not finished when this table was written (1,740 s) | - | 3,600 |
+| frs_recon | proved | 1,774 | 3,600 |
 | frs_packer | proved | 11 | 3,600 |
 | frs_top wiring, units as black boxes | proved | 8 | 3,600 |
 
