@@ -143,3 +143,63 @@ Design weaknesses
        cannot share a word. The job and completion queues and the unload
        buffer (16 by 166, 16 by 77 and 8 by 144 bits) are read without a
        clock edge and stay in flip-flops too.
+
+Four-step NTT block
+-------------------
+
+The block meets its throughput target (``ntt_rate_forward``,
+``ntt_rate_inverse``) and every test of its lists passes. The following are
+not done or are weak.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - State
+   * - The block is not laid out and its netlists are not checked for
+       equivalence, and it has no gate-level or reset test from X.
+     - Only synthesis has run (``make synth-ntt``). Layout, equivalence and
+       the gate-level checks of the layout build (LOG_N_MAX 13, NUM_LANES 4)
+       are still to be set up.
+   * - Line and branch coverage of the block's RTL is not measured, and the
+       block has no SymbiYosys proofs.
+     - Its ordering rules are checked by bound assertions in every simulation
+       only. The core bench's two Verilator tests reach every line of the
+       core's own files, and the setup bench every line of the setup unit,
+       in runs that are not part of ``make coverage``.
+   * - The register block, queues and sequencer have no unit bench.
+     - They are tested through the top-level list only, so their mutant rows
+       run the slower top-level tests.
+   * - The model is cross-checked against galois up to N = 256 only, and at
+       the job level at N = 2^10.
+     - Larger sizes rest on the model's own full-length transform.
+   * - The random streams inject bus errors only with the job queue drained,
+       and no aborts or out-of-range words, and stay at logN up to 12 (14 in
+       the long list) and L up to 4. The job barrier is checked only by the
+       chain test. The saturation of the cycle count, the wrap of the
+       performance counters and the exact one-cycle delay of ``irq`` are not
+       tested.
+     - Directed tests cover each error, abort and queue case on its own.
+   * - The long list runs under the simulator only.
+     - A Verilator build of the default build takes 5 to 9 minutes. Three
+       Verilator runs of the main list cover the three builds.
+   * - The stop drain counter of ``frs_ntt_setup`` (24 cycles) is not
+       exercised by any test.
+     - A planted removal of it was not caught, because results left in the
+       multipliers cannot reach a new job at the spacing that the sequencer
+       allows.
+   * - The corner turn of the unload path holds 2 + ceil(28 / tile cycles)
+       tiles (3 at 16 lanes, 27 kbit) where the plan budgeted two (18 kbit).
+     - Two tiles cannot keep one beat a cycle, because a tile's last factor
+       product arrives 26 cycles after its request (doc/ntt_architecture.rst,
+       frs_ntt_unload).
+   * - At logN 10 to 13 a batch waits between stages (27 cycles at n = 32, 3
+       at n = 64), and at 4 lanes pass 2 reads about 0.32 beats a cycle
+       (``ntt_layout_read_rate``), limited by the lanes and not by the read
+       window.
+     - No throughput is required at these sizes. The target at N = 2^17 is
+       met with about 7% to spare.
+   * - The write engine relies on the core ending every segment with
+       ``wr_last`` on its last beat.
+     - The bound checker flags a misplaced ``wr_last``. The engine does not
+       recover from one.

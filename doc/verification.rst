@@ -698,6 +698,43 @@ bins of a build above its LOG_N_MAX cannot be hit in it, and the bins of all
 builds are summed. ``cov_log_n_sweep`` runs a job at every logN of the
 default build, so the bins of logN 13, 14 and 15 are hit there.
 
+Four-step NTT block
+-------------------
+
+The four-step NTT block has a verification of its own, written from its
+interface specification by engineers who did not read its RTL. Its
+reference model, top-level testbench and test lists are described in
+``dv/ntt/README.rst``. ``make test-model`` runs its cross-check against
+galois, ``make test`` its unit benches (``dv/ntt/unit/*/tests.list``) and
+top-level tests (``dv/ntt/top/tests.list``), and ``make test-long`` the tests
+of ``dv/ntt/top/long.list``, among them the throughput tests of the
+interface specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench
+     - Unit
+     - Expected values from
+   * - dv/ntt/unit/core
+     - ``frs_ntt_core`` with the twiddle unit and the unload path, with
+       emulated read and write engines and setup
+     - C direct sums of the pass formulas and a full-length transform
+   * - dv/ntt/unit/setup
+     - ``frs_ntt_setup``
+     - C checks and table entries in 128-bit arithmetic
+   * - dv/ntt/unit/unload
+     - ``frs_ntt_twiddle`` and ``frs_ntt_unload``
+     - C table products and factors, computed as direct powers of psi
+   * - dv/ntt/unit/dma
+     - ``frs_ntt_dma_rd`` and ``frs_ntt_dma_wr``
+     - the bench's own memory and tag records
+
+The block's line and branch coverage is not measured and it has no
+SymbiYosys proofs yet. Its ordering rules (pass barrier, next-limb rule, job
+barrier, stop latency) are checked by the bound checkers in every
+simulation only.
+
 Mutants
 -------
 

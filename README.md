@@ -264,3 +264,75 @@ GLS_NETLIST=build/synth/pnr/frs_top.v`) and not on the routed one:
 `ntt_n10_l3_signed` passes with every scratch and output word checked
 (229 s), and the reset test passes with resets of 1 and 8 cycles (31 s and
 45 s).
+
+## Four-step NTT block
+
+The repository also holds the four-step NTT block, a companion of
+Forsterite-CRT with its own top `frs_ntt_top`, the same ports and the same
+clock. It runs forward and inverse negacyclic NTTs, both in natural order,
+for N = 2^10 to 2^LOG_N_MAX over up to 64 limbs of 36-bit moduli, and
+streams every limb twice through the chip from external memory, with a
+scratch area between the passes.
+
+```
+ s_axil --> frs_ntt_regs <--> frs_ntt_queue --> frs_ntt_seq (commands and status)
+               |                                   |
+              irq                            frs_ntt_setup (checks, constants, psi tables)
+                                                   | tables, constants
+                                                   v
+ m_axi R --> frs_ntt_dma_rd --> frs_ntt_core (load, lanes, buffer, unload) --+
+                                                                              |
+ m_axi AW/W <-- frs_ntt_dma_wr <----------------------------------------------+
+```
+
+Features:
+
+- N = N1 N2 split into columns and rows, pass 1 over N1-point (forward) or
+  N2-point (inverse) columns and pass 2 over the other dimension, with the
+  pass-1 factors and the N^-1 of the inverse applied on the way out of pass 1
+  and the scratch area written transposed.
+- NUM_LANES lanes in lockstep, one radix-2 butterfly per lane per cycle on a
+  pipelined Montgomery multiplier, with a three-region lane buffer so that
+  load, transform and unload of consecutive batches overlap.
+- Per-limb modulus and root read from a parameter array and checked before
+  any write (q range and parity, q = 1 mod 2N, psi range, psi^N = -1), with
+  the Montgomery constants and two-level psi tables of the next limb built on
+  the setup unit's own multipliers while the current limb runs.
+- 8-entry job queue and completion queue, abort by tag, a status with the
+  failing limb, phase and check for every job, performance counters and a
+  level interrupt.
+- A read window of at least 256 beats and at least 128 write beats awaiting
+  their responses at every build.
+- Build parameters LOG_N_MAX (12 to 17) and NUM_LANES (4, 8, 16).
+
+| Document | Contents |
+|---|---|
+| doc/ntt_interface.rst | ports, registers, jobs, memory formats, errors, ordering, measured figures |
+| doc/ntt_architecture.rst | units, passes and batches, unit interfaces and implementation |
+| sw/include/frs_ntt_regs.h | register header for software |
+
+The NTT builds of `make lint` and `make elab` are the default (LOG_N_MAX 17,
+NUM_LANES 16), the layout build (LOG_N_MAX 13, NUM_LANES 4) and LOG_N_MAX 12
+with NUM_LANES 8. `make test` runs the model cross-check against galois, the
+unit benches of `dv/ntt/unit` and the top-level tests of
+`dv/ntt/top/tests.list`, and `make test-long` the tests of
+`dv/ntt/top/long.list`. The block is synthesized by `make synth-ntt`
+(`synth-ntt-full`, `synth-ntt-pnr`). It is not laid out yet, and it has no
+coverage target or formal proofs yet (doc/known_issues.rst).
+
+Measured with 200-cycle read latency and every ready and valid output of the
+memory model low at random on a quarter of the cycles:
+
+| Figure | Measured | Target | Test (make target) |
+|---|---|---|---|
+| Cycles per limb, 8 limbs at N = 2^17, 16 lanes, forward / inverse | NTT_RATE_FWD / NTT_RATE_INV | at most 100,000 | ntt_rate_forward, ntt_rate_inverse (`make test-long`) |
+| Pass-2 read rate, N = 2^13, 4 lanes, forward / inverse (beats a cycle) | NTT_P2_4 | measured | ntt_layout_read_rate (`make test`) |
+| Pass-2 read rate, N = 2^12, 8 lanes, forward / inverse (beats a cycle) | NTT_P2_8 | measured | ntt_n12l8_read_rate (`make test`) |
+
+Synthesis for ASAP7 (RVT, slow corner) at 2.60 ns with the 80 ps setup
+uncertainty, slack by the synthesis tool's layout estimate:
+
+| Build | Worst setup slack | Cells | Area | Make target |
+|---|---|---|---|---|
+| default (LOG_N_MAX 17, NUM_LANES 16) | NTT_SYN_FULL | | | `make synth-ntt-full` |
+| layout (LOG_N_MAX 13, NUM_LANES 4) | NTT_SYN_PNR | | | `make synth-ntt-pnr` |
