@@ -2,7 +2,10 @@
 
 PNR_DIR := $(abspath $(BUILD))/pnr
 PNR_TOP_SDC ?= syn/frs.sdc
-FLOW_HOME ?= $(error FLOW_HOME must name the OpenROAD-flow-scripts flow folder)
+# the flow folder is needed by the layout and sign-off targets only, so that
+# make ci reads this file without it
+FLOW_HOME ?=
+PNR_FLOW_CHECK = test -d "$(FLOW_HOME)/platforms/asap7" || { echo "FLOW_HOME must name the OpenROAD-flow-scripts flow folder"; exit 1; }
 
 # small units first
 PNR_UNITS ?= frs_regs frs_dma_wr frs_packer frs_dma_rd frs_slots frs_seq \
@@ -73,6 +76,7 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(PNR_DIR)/inputs/%.v $(PNR_DIR)/inputs/%
 	@echo "layout $*"
 	@mkdir -p $(PNR_DIR)/$*
 	@rm -f $(PNR_DIR)/$*/flow.status
+	@$(PNR_FLOW_CHECK)
 	@test -x "$(PNR_OPENROAD_EXE)" || { echo "the router is not installed"; exit 1; }
 	@start=$$(date +%s); \
 	mkdir -p $(PNR_DIR)/$*/tmp; TMPDIR=$(PNR_DIR)/$*/tmp $(MAKE) -C $(FLOW_HOME) $(call PNR_FLOW_VARS,$*) > $(PNR_DIR)/$*/flow.log 2>&1; \
@@ -104,6 +108,7 @@ pnr-top-layout: $(PNR_DIR)/inputs/frs_top.v $(PNR_DIR)/inputs/frs_top.sdc
 	@echo "layout frs_top"
 	@rm -rf $(PNR_DIR)/frs_top
 	@mkdir -p $(PNR_DIR)/frs_top
+	@$(PNR_FLOW_CHECK)
 	@test -x "$(PNR_OPENROAD_EXE)" || { echo "the router is not installed"; exit 1; }
 	@start=$$(date +%s); \
 	mkdir -p $(PNR_DIR)/frs_top/tmp; TMPDIR=$(PNR_DIR)/frs_top/tmp $(MAKE) -C $(FLOW_HOME) \
