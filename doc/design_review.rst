@@ -358,14 +358,15 @@ The tests are listed in ``dv/ntt/top/tests.list`` and
        without memory access.
      - ``ntt_bad_jobs`` (each kind of overlap, no access seen by the
        monitor), ``ntt_in_place``
-   * - Found while the unload path was built: the pass-1 factors arrive 26
-       cycles after their request (table read and two Montgomery products),
+   * - Found while the unload path was built: the last pass-1 product of a
+       tile arrives 27 cycles after its factor request (table read and two
+       Montgomery products),
        so a corner turn of two tiles cannot accept the next tile while the
        last products of a tile are outstanding, and at 4 lanes, where a tile
        is only 4 cycles long, the unload would run at a fraction of a beat a
        cycle.
      - medium
-     - The corner turn holds 2 + ceil(28 / tile cycles) tiles (3 at 16
-       lanes, 4 at 8, 9 at 4).
+     - The corner turn holds 2 + ceil(29 / tile cycles) tiles (3 at 16
+       lanes, 4 at 8, 10 at 4).
      - the pass-1 rate measured by the unload bench (one beat a cycle at 4
        and 16 lanes) and the rate tests above

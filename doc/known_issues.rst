@@ -188,13 +188,13 @@ not done or are weak.
      - A planted removal of it was not caught, because results left in the
        multipliers cannot reach a new job at the spacing that the sequencer
        allows.
-   * - The corner turn of the unload path holds 2 + ceil(28 / tile cycles)
+   * - The corner turn of the unload path holds 2 + ceil(29 / tile cycles)
        tiles (3 at 16 lanes, 27 kbit) where the plan budgeted two (18 kbit).
      - Two tiles cannot keep one beat a cycle, because a tile's last factor
-       product arrives 26 cycles after its request (doc/ntt_architecture.rst,
+       product arrives 27 cycles after its request (doc/ntt_architecture.rst,
        frs_ntt_unload).
-   * - At logN 10 to 13 a batch waits between stages (27 cycles at n = 32, 3
-       at n = 64), and at 4 lanes pass 2 reads about 0.32 beats a cycle
+   * - At logN 10 to 13 a batch of n = 32 or 64 waits between its stages,
+       and at 4 lanes pass 2 reads about 0.32 beats a cycle
        (``ntt_layout_read_rate``), limited by the lanes and not by the read
        window.
      - No throughput is required at these sizes. The target at N = 2^17 is

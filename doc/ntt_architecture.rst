@@ -819,17 +819,17 @@ The butterfly pipeline is counted in cycles after the issue of a butterfly:
      - issue, operand addresses, block index
    * - 2
      - stage twiddle request
-   * - 12
-     - operand read
    * - 13
+     - operand read
+   * - 14
      - operands into the lane
-   * - 14, 15
+   * - 15, 16
      - sum and difference (inverse)
-   * - 16
+   * - 17
      - twiddle and operand into frs_mont_mul
-   * - 28, 29
+   * - 29, 30
      - sum and difference (forward)
-   * - 30
+   * - 31
      - write of both results
 
 Every modular sum and difference (frs_ntt_addsub) is split at bit 19 over
@@ -837,13 +837,13 @@ two cycles, because synthesis builds ripple-carry adders. The stage twiddle,
 q and -q^-1 reach the multipliers through nets marked keep, so that synthesis
 keeps one input register a lane instead of one register driving all lanes.
 
-A word written in cycle 30 can be read from cycle 31, so a butterfly may
-depend on one issued at least 18 cycles earlier. Butterfly c of a stage reads
+A word written in cycle 31 can be read from cycle 32, so a butterfly may
+depend on one issued at least 19 cycles earlier. Butterfly c of a stage reads
 words that butterfly c + t of the previous forward stage, or c + t/2 of the
 previous inverse stage, has written, and it is issued only when that
-butterfly is at least 18 cycles old. The stages of a batch of n = 128 or
-more therefore follow each other without a gap, a batch of n = 64 waits 3
-cycles in all between its stages, and a batch of n = 32 waits 27.
+butterfly is at least 19 cycles old. The stages of a batch of n = 128 or
+more therefore follow each other without a gap, and only batches of n = 64
+and n = 32 wait between their stages.
 
 A batch starts once its region is loaded and table buffer limb mod 2 is
 ready, and it may start while the previous batch is still in the pipeline.
@@ -896,8 +896,11 @@ A lookup takes exactly ``FRS_NTT_TW_LAT`` cycles:
      - both arrays are read
    * - 2
      - the frs_mont_mul of the copy takes T_hi as a, T_lo as b and the q of
-       the requested buffer
-   * - 14
+       the requested buffer. It forms m q over one more stage than the
+       butterflies' multipliers (``MQ_SPLIT``), because the q of a buffer
+       comes through a multiplexer and that path was the latest of the
+       default build
+   * - 15
      - the Montgomery product is on ``tw_out`` or ``fac_out``
 
 The mask and the split are taken from ``log_n`` in the request cycle, so
@@ -937,9 +940,9 @@ and freed by the read of its last beat, and a slot is read only after the
 last product of its tile has been written. Segments leave in lane order, each
 at ``wr_base + 8 ((b NUM_LANES + j) n + t NUM_LANES)``.
 
-The last product of a tile is written 26 cycles after its last factor
+The last product of a tile is written 27 cycles after its last factor
 request, so two slots would leave the fill waiting for most of a tile at 4
-and 8 lanes. The corner turn therefore has 2 + ceil(28/T) slots, where T =
+and 8 lanes. The corner turn therefore has 2 + ceil(29/T) slots, where T =
 NUM_LANES^2/4 is the fill and drain time of a tile in cycles, which keeps
 the unload at one beat a cycle while the write engine takes one:
 
@@ -952,8 +955,8 @@ the unload at one beat a cycle while the write engine takes one:
      - Corner turn (bits)
    * - 4
      - 4
-     - 9
-     - 5,184
+     - 10
+     - 5,760
    * - 8
      - 16
      - 4

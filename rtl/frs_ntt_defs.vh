@@ -84,7 +84,7 @@
 `define FRS_NTT_EXP_W 18
 
 // request to value, stage twiddle and factor ports of the twiddle unit
-`define FRS_NTT_TW_LAT 14
+`define FRS_NTT_TW_LAT 15
 
 // register offsets
 `define FRS_NTT_R_ID 12'h000

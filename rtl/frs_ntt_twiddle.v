@@ -197,9 +197,12 @@ module frs_ntt_twiddle #(
       wire unused_tag;
       /* verilator lint_on UNUSEDSIGNAL */
 
+      // m q takes one more stage here, because the q of a buffer is read
+      // through a mux and was the latest path of the default build
       frs_mont_mul #(
-          .A_W  (RES_W),
-          .TAG_W(1)
+          .A_W     (RES_W),
+          .TAG_W   (1),
+          .MQ_SPLIT(1)
       ) u_mul (
           .clk      (clk),
           .rst_n    (rst_n),

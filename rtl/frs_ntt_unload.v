@@ -58,7 +58,7 @@ module frs_ntt_unload #(
   // a tile fills in TILE cycles, but its last product lands PIPE cycles after
   // its last factor request; two tiles would stall the fill at 4 and 8 lanes,
   // so enough slots are kept to cover the factor path (3 at 16 lanes, 4 at 8,
-  // 9 at 4)
+  // 10 at 4)
   localparam TILE = NUM_LANES * GROUPS;
   localparam ELEM_W = 2 * LANE_W - 2;
   localparam PIPE = TW_LAT + MONT_LAT + 2;
