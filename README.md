@@ -70,23 +70,29 @@ with their figures.
 ## Building and testing
 
 The test command is `make ci`. `.ci/run` installs the packages it needs and
-runs it. The targets it runs are the first eight of this table.
+runs it. `make ci` runs the first nine targets of this table in two lanes
+side by side, the simulations (`test-model`, then `test-sims`, which runs
+`make test` and `make test-long` in one pool, then `coverage`) and the
+checks (`lint`, `elab`, `formal`, `mutant-proofs`, `mutants`,
+`garner-fault`), and prints the wall time of every phase
+(doc/verification.rst, Run time). Both blocks are covered where a target
+names them.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on each shipped build |
-| `make test` | model cross-check against galois, then every unit and top-level test |
-| `make test-long` | the tests of dv/top/long.list |
+| `make lint` | Verilator `-Wall` and slang on each shipped build of both blocks |
+| `make test` | model cross-checks against galois, then every unit and top-level test |
+| `make test-long` | the tests of dv/top/long.list and dv/ntt/top/long.list |
 | `make elab` | synthesis reads the design and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | planted one-line faults run against their tests |
-| `make mutant-proofs` | equivalence proofs of the two surviving mutants |
+| `make mutant-proofs` | equivalence proofs of the surviving mutants |
 | `make formal` | SymbiYosys proofs of the queue, lock, generation, bank and burst properties |
 | `make coverage` | line, branch and cover-point coverage of the coverage set under Verilator |
+| `make garner-fault` | the Garner issue distance shortened by one cycle on a copy of the tree, which the Garner checker must catch |
 | `make test-extra` | the unit testbenches under the second simulator |
 | `make synth` | synthesis of the default and the layout build for ASAP7 at the slow corner (`synth-full`, `synth-pnr`) |
 | `make pnr` | layout of the whole top and of every unit of the layout build, then `make signoff` |
 | `make signoff` | equivalence of the synthesized and routed netlists with the RTL, and the gate-level test and the reset test from X on the routed netlist |
-| `make garner-fault` | the Garner issue distance shortened by one cycle on a copy of the tree, which the Garner checker must catch |
 
 `make synth`, `make pnr` and `make signoff` run outside CI. The shipped
 builds are the default (LOG_N_MAX 16, L_MAX 24, NUM_BF 8), the layout build
@@ -325,14 +331,24 @@ memory model low at random on a quarter of the cycles:
 
 | Figure | Measured | Target | Test (make target) |
 |---|---|---|---|
-| Cycles per limb, 8 limbs at N = 2^17, 16 lanes, forward / inverse | NTT_RATE_FWD / NTT_RATE_INV | at most 100,000 | ntt_rate_forward, ntt_rate_inverse (`make test-long`) |
-| Pass-2 read rate, N = 2^13, 4 lanes, forward / inverse (beats a cycle) | NTT_P2_4 | measured | ntt_layout_read_rate (`make test`) |
-| Pass-2 read rate, N = 2^12, 8 lanes, forward / inverse (beats a cycle) | NTT_P2_8 | measured | ntt_n12l8_read_rate (`make test`) |
+| Cycles per limb, 8 limbs at N = 2^17, 16 lanes, forward / inverse | 93,372.8 / 93,412.1 | at most 100,000 | ntt_rate_forward, ntt_rate_inverse (`make test-long`) |
+| Pass-2 read rate in the same jobs, forward / inverse (beats a cycle) | 0.747 / 0.746 | measured | ntt_rate_forward, ntt_rate_inverse (`make test-long`) |
+| Pass-2 read rate, N = 2^13, 4 lanes, 2 limbs, forward / inverse (beats a cycle) | 0.319 / 0.303 | measured | ntt_layout_read_rate (`make test`) |
+| Pass-2 read rate, N = 2^13, 4 lanes, 8 limbs, forward (beats a cycle) | 0.319 | measured | ntt_layout_rate_pass2 (`make test-long`) |
+| Pass-2 read rate, N = 2^12, 8 lanes, 2 limbs, forward / inverse (beats a cycle) | 0.504 / 0.500 | measured | ntt_n12l8_read_rate (`make test`) |
 
 Synthesis for ASAP7 (RVT, slow corner) at 2.60 ns with the 80 ps setup
 uncertainty, slack by the synthesis tool's layout estimate:
 
 | Build | Worst setup slack | Cells | Area | Make target |
 |---|---|---|---|---|
-| default (LOG_N_MAX 17, NUM_LANES 16) | NTT_SYN_FULL | | | `make synth-ntt-full` |
-| layout (LOG_N_MAX 13, NUM_LANES 4) | NTT_SYN_PNR | | | `make synth-ntt-pnr` |
+| default (LOG_N_MAX 17, NUM_LANES 16) | +5 ps | 414,083 | 121,637 um^2 | `make synth-ntt-full` |
+| layout (LOG_N_MAX 13, NUM_LANES 4) | +6 ps | 295,550 | 57,353 um^2 | `make synth-ntt-pnr` |
+
+The pass-2 read rate at 4 and 8 lanes is limited by the lanes, not by the
+read window, which reaches 256 beats in flight at every build. The latest
+path of the default build is in a lane multiplier of `frs_ntt_core`, and that
+of the layout build in the parameter check of `frs_ntt_setup`. Both builds
+meet the clock by only a few ps, as Forsterite-CRT's do. The NTT mutant rows
+of `make mutants`, their survivors, and the block's verification gaps are in
+doc/verification.rst and doc/known_issues.rst.
