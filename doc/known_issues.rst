@@ -181,8 +181,8 @@ not done or are weak.
        tested.
      - Directed tests cover each error, abort and queue case on its own.
    * - The long list runs under the simulator only.
-     - A Verilator build of the default build takes 5 to 9 minutes. Three
-       Verilator runs of the main list cover the three builds.
+     - Every test of the main list also runs under Verilator. The long
+       tests were left to the simulator to keep ``make ci`` short.
    * - The stop drain counter of ``frs_ntt_setup`` (24 cycles) is not
        exercised by any test.
      - A planted removal of it was not caught, because results left in the
