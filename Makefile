@@ -113,17 +113,24 @@ clean:
 	rm -rf $(BUILD)
 
 # Two lanes run side by side: the simulations, and the checks with the mutants.
-# Each phase prints its wall time, and the summary follows.
+# The checks lane runs as a second shell process, not as a job of this make,
+# because a make jobserver would hold back the proof tools' own jobs; its
+# output is printed when both lanes are done. Each phase prints its wall time.
 CI_TIMES := $(BUILD)/ci-times.txt
+CI_CHECKS_LOG := $(BUILD)/ci-checks.log
 CI_CHECKS := lint elab formal mutant-proofs mutants garner-fault
 CI_TESTS := test-model test-sims coverage
 
 ci:
-	@mkdir -p $(BUILD); rm -f $(CI_TIMES)
-	@status=0; start=$$(date +%s); \
-	$(MAKE) --no-print-directory -k -j2 -Oline ci-checks ci-tests || status=1; \
+	@mkdir -p $(BUILD); rm -f $(CI_TIMES) $(CI_CHECKS_LOG)
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory ci-checks > $(CI_CHECKS_LOG) 2>&1 & checks=$$!; \
+	$(MAKE) --no-print-directory ci-tests; tests=$$?; \
+	wait $$checks; checks=$$?; \
+	echo "checks lane output:"; cat $(CI_CHECKS_LOG); \
 	echo "phase times (s), two lanes side by side on $$(nproc) cores:"; cat $(CI_TIMES); \
-	echo "make ci: $$(( $$(date +%s) - start )) s"; exit $$status
+	echo "make ci: $$(( $$(date +%s) - start )) s"; \
+	test $$tests -eq 0 && test $$checks -eq 0
 
 ci-checks ci-tests:
 	@set -e; for phase in $(if $(filter ci-checks,$@),$(CI_CHECKS),$(CI_TESTS)); do \
