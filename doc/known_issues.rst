@@ -51,20 +51,15 @@ Verification gaps
      - No commit can make that check fail (microarchitecture, Derivation
        engine), so its two lines are excluded from ``make coverage``. A fault
        in the path that reports it would not be seen by any test.
-   * - ``.ci/run`` on a clean clone with an empty HOME took 40.5 minutes
-       (2,431 s) on an 8-core machine that ran an equivalence job on four
-       threads and gate-level runs at the same time, against an aim of half
-       an hour.
-     - No run on an idle machine was timed. Most of the time is the build of
-       the default top-level model under Verilator, for ``make test`` and
-       again for ``make coverage``.
-   * - The coverage figures (``make coverage``) and the run time of
-       ``make ci`` are of the RTL before the Garner issue order and
-       multiplier stage were changed.
-     - Not run again on this RTL. The new lines of ``frs_garner``,
-       ``frs_mont_mul`` and ``frs_mul36`` are run by the recon, mont and
-       transform unit lists and the top-level tests, but their line and
-       branch coverage is not measured.
+   * - ``.ci/run`` on a clean clone with an empty HOME took 2,659 s (44.3
+       minutes) for both blocks on an otherwise idle 8-core machine, against
+       the aim of half an hour. The share of Forsterite-CRT alone was not
+       timed.
+     - The simulation lane sets the time: ``make test-sims`` took 2,033 s
+       and ``make coverage`` 583 s (doc/verification.rst, Run time). The
+       longest item is the build of Forsterite-CRT's default top-level
+       Verilator model with coverage, whose largest C++ file is compiled by
+       one process, followed by ``recon_lanes_verilator`` on that model.
    * - The wrap of a slot generation at 2^16 and the saturation of the
        completion cycle count are not tested at the top level.
      - They take tens of millions of cycles there. The generation wrap is

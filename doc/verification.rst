@@ -808,10 +808,63 @@ data stay right with one spare cycle, so only the check can catch it.
 Run time
 --------
 
-``.ci/run`` on a clean clone with an empty HOME, which runs ``make ci``,
-took 2,431 s (40.5 minutes) on a machine with 8 cores while an equivalence
-job used four of them. Its results were 6,442 model cross-checks, 158 unit
-and top-level tests and 4 long tests passed, 26 mutants killed and 2 proved,
-16 formal proofs, and 100% of lines (2,368) and branches (898) with 42 of 42
-cover points. No run on an idle machine was timed, so the aim of half an
-hour is not shown to be met.
+``make ci`` runs two lanes side by side. The simulation lane runs
+``test-model``, then ``test-sims`` (the tests of ``make test`` and ``make
+test-long`` in one pool) and ``coverage``. The check lane, a second process,
+runs ``lint``, ``elab``, ``formal``, ``mutant-proofs``, ``mutants`` and
+``garner-fault``. ``dv/run_tests.py`` builds each Verilator model once per
+testbench, macros and parameters, on threads of its own, with line and
+branch coverage compiled in, and keeps it in ``build/models``. The tests of
+``make test``, ``make test-long`` and ``make coverage`` all run from these
+models, and a model is reused only while its build command and every source
+file under ``rtl``, ``dv`` and ``sw/include`` are unchanged. Tests start in
+the order of their wall-clock limits, longest first, and a worker never
+waits for a model while another test could run.
+
+``.ci/run`` on a clean clone of the final tree with an empty HOME passed in
+2,659 s (44.3 minutes) on an otherwise idle machine with 8 cores, for both
+blocks, against the aim of half an hour. Its results were 6,442 and 338
+model cross-checks, 323 unit, top-level and long tests, 16 formal proofs, 3
+mutant proofs, 39 mutants killed, 3 proved and 2 waived, the Garner distance fault
+caught, and 100% of the 2,428 lines and 908 branches of the Forsterite-CRT
+RTL with 42 of 42 cover points.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lane
+     - Phase
+     - Wall time (s)
+   * - simulations
+     - ``test-model``
+     - 37
+   * - simulations
+     - ``test-sims``
+     - 2,033
+   * - simulations
+     - ``coverage``
+     - 583
+   * - checks
+     - ``lint``
+     - 421
+   * - checks
+     - ``elab``
+     - 21
+   * - checks
+     - ``formal``
+     - 200
+   * - checks
+     - ``mutant-proofs``
+     - 228
+   * - checks
+     - ``mutants``
+     - 93
+   * - checks
+     - ``garner-fault``
+     - 13
+
+The check lane ends after about 17 minutes, so the simulation lane alone
+decides the time. Within ``test-sims`` the build of the Forsterite-CRT
+default top-level model takes most of the first 25 minutes, because its
+largest C++ file is compiled by one process, and ``recon_lanes_verilator``
+then runs on it for 344 s. The share of Forsterite-CRT alone was not timed.

@@ -120,7 +120,7 @@ target.
 | Reconstruction cycles per coefficient, N = 2^16, L = 24 | 17.96 | at most L | utilization_n16_l24 (`make test-long`) |
 | Four back-to-back L = 24 commits, cycles from each COMMIT write | 9,296 / 18,733 / 27,610 / 36,739 | at most 50,000 | commit_burst_l24 (`make test`) |
 | Job cycle count with commits on other slots, against the same job alone | 39,931 against 39,931 (0.0%) | within 2% | commit_during_job (`make test`) |
-| Line and branch coverage of rtl/, cover points of the test plan (RTL before the Garner issue order change) | 100% of lines (2,368 of 2,368), 100% of branches (898 of 898), 42 of 42 cover points | at least 90% each, every cover point | `make coverage` |
+| Line and branch coverage of the Forsterite-CRT files of rtl/, cover points of the test plan | 100% of lines (2,428 of 2,428), 100% of branches (908 of 908), 42 of 42 cover points | at least 90% each, every cover point | `make coverage` |
 
 Every L from 2 to 24 meets the reconstruction target at N = 2^10 and 2^12
 with the Garner issue order of two interleaved rows (doc/architecture.rst);
