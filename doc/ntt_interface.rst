@@ -159,8 +159,8 @@ Register map
    * - 0x004
      - VERSION
      - RO
-     - 0x00000001
-     - [31:16] major and [15:0] minor release (0.1)
+     - 0x00010000
+     - [31:16] major and [15:0] minor release (1.0)
    * - 0x008
      - BUILD
      - RO

@@ -32,7 +32,7 @@
 #define FRS_NTT_PERF_LANE_BUSY  0x07Cu
 
 #define FRS_NTT_ID_VALUE        0x4652534Eu
-#define FRS_NTT_VERSION_VALUE   0x00000001u
+#define FRS_NTT_VERSION_VALUE   0x00010000u
 
 /* BUILD */
 #define FRS_NTT_BUILD_LOG_N_MAX(v)   ((v) & 0x1Fu)

@@ -60,7 +60,7 @@ package frs_ntt_tests_pkg;
     task check_identity();
       int unsigned build;
       reg_expect(`FRS_NTT_R_ID, `FRS_NTT_ID_VALUE, "ID");
-      reg_expect(`FRS_NTT_R_VERSION, `FRS_NTT_VERSION_VALUE, "VERSION");
+      reg_expect(`FRS_NTT_R_VERSION, 32'h0001_0000, "VERSION");
       reg_read(`FRS_NTT_R_BUILD, build);
       tb_check(build[4:0] == 5'(log_n_max) && build[12:8] == 5'(num_lanes) &&
                build[31:13] == 0 && build[7:5] == 0,
