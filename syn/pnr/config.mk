@@ -35,4 +35,4 @@ export SETUP_SLACK_MARGIN ?= 0
 export TNS_END_PERCENT = 100
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))cts_hold.tcl
 
-export NUM_CORES = 4
+export NUM_CORES ?= $(shell nproc)
