@@ -405,6 +405,7 @@ module tb_recon;
   int     read_last_row = 0;
   int     read_last_group = 0;
   int     steps_timed = 0;
+  int     max_lvl_read = 0;
 
   function automatic int step_length(input int step, input bit last);
     return last ? ((step > 3) ? step : 3) : ((step > 5) ? step : 5);
@@ -423,6 +424,7 @@ module tb_recon;
                          dig_release_half));
         end
       end
+      if (dig_rd_en && cur_lvl > max_lvl_read) max_lvl_read = cur_lvl;
       if (dig_rd_en && (cur_lvl == 1 || dig_rd_row != cur_lvl - 1)) begin
         if (carry_row > 0 && dig_rd_row == carry_row - 1 && dig_rd_group == carry_group) begin
           automatic int step = cur_lvl - 1 - carry_row;
@@ -625,6 +627,8 @@ module tb_recon;
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
     run_suite(suite);
+    // a read order that the step timer no longer follows must not pass silently
+    if (max_lvl_read >= 3 && steps_timed == 0) fail("no Horner step was timed");
     if (errors == 0 && checks > 0) begin
       $display("%0d checks, %0d Horner steps timed, %0d digit halves released", checks, steps_timed,
                dig_rel_seen);
