@@ -8,6 +8,7 @@ include dv/mutants/mutants.mk
 include dv/formal/mutants/proofs.mk
 include dv/formal/formal.mk
 include syn/pnr/pnr.mk
+include syn/pnr/ntt.mk
 include dv/coverage/coverage.mk
 
 RTL_F := rtl/frs.f

@@ -52,5 +52,6 @@ synth-ntt-full synth-ntt-pnr: SYNTH_COMMON = $(SYNTH_NTT_COMMON)
 synth-ntt-full:
 	$(call SYNTH_BUILD_RULE,ntt-full,$(NTT_TOP),$(NTT_PARAMS_default),$(addprefix keep=,$(SYNTH_NTT_UNITS)))
 
+# the layout build also keeps the parts of PNR_NTT_KEEP (syn/pnr/ntt.mk)
 synth-ntt-pnr:
-	$(call SYNTH_BUILD_RULE,ntt-pnr,$(NTT_TOP),$(NTT_PARAMS_layout),$(addprefix keep=,$(SYNTH_NTT_UNITS)))
+	$(call SYNTH_BUILD_RULE,ntt-pnr,$(NTT_TOP),$(NTT_PARAMS_layout),$(addprefix keep=,$(SYNTH_NTT_UNITS) $(PNR_NTT_KEEP)))
