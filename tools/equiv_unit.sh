@@ -2,6 +2,7 @@
 set -uo pipefail
 
 unit=""; netlist=""; work=""; netlist_top=""; within=""; reset=""; hints=""; budget=3600; threads=3
+rtl_list=rtl/frs.f
 blackboxes=(); params=()
 while [ $# -gt 0 ]; do
   case "$1" in
@@ -9,6 +10,7 @@ while [ $# -gt 0 ]; do
     --netlist) netlist=$2; shift 2 ;;
     --netlist-top) netlist_top=$2; shift 2 ;;
     --within) within=$2; shift 2 ;;
+    --rtl) rtl_list=$2; shift 2 ;;
     --work) work=$2; shift 2 ;;
     --blackbox) blackboxes+=("$2"); shift 2 ;;
     --reset) reset=$2; shift 2 ;;
@@ -18,7 +20,7 @@ while [ $# -gt 0 ]; do
     --threads) threads=$2; shift 2 ;;
     *) echo "usage: equiv_unit.sh --unit U --netlist NET.v --work DIR [--netlist-top M | --within M]" \
             "[--blackbox M].. [--reset NAME=LEVEL] [--hints DIR] [-G NAME=VALUE].." \
-            "[--budget S] [--threads N]" >&2
+            "[--budget S] [--threads N] [--rtl LIST.f]" >&2
        exit 2 ;;
   esac
 done
@@ -66,7 +68,7 @@ for p in "${params[@]}"; do param_args+=(-G "$p"); done
 # reference from the RTL
 cd "$root"
 if ! gatesyn ref --top "$unit" "${lib_args[@]}" "${box_args[@]}" "${param_args[@]}" \
-     -D FRS_MACROS -I rtl -f rtl/frs.f rtl/frs_ram_macro.v \
+     -D FRS_MACROS -I rtl -f "$rtl_list" rtl/frs_ram_macro.v \
      -o "$work/in/ref.v" --findings "$work/in/ref.findings" > "$work/ref.log" 2>&1; then
   fail "reference not written, see $work/ref.log"
 fi

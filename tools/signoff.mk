@@ -64,7 +64,10 @@ UNIT_PARAMS_frs_garner := L_MAX
 UNIT_PARAMS_frs_recon := L_MAX
 UNIT_PARAMS_frs_packer := L_MAX
 UNIT_PARAMS_frs_top := LOG_N_MAX L_MAX NUM_BF
-unit_params = $(filter $(addsuffix =%,$(UNIT_PARAMS_$(1))),$(PARAMS_pnr))
+# build and file list of the jobs; the NTT jobs set their own (signoff_ntt.mk)
+EQUIV_BUILD_PARAMS = $(PARAMS_pnr)
+EQUIV_RTL_F =
+unit_params = $(filter $(addsuffix =%,$(UNIT_PARAMS_$(1))),$(EQUIV_BUILD_PARAMS))
 unit_g = $(addprefix -G ,$(call unit_params,$(1))) \
   $(if $(EQUIV_RESET_$(1)),--reset $(EQUIV_RESET_$(1))) \
   $(if $(filter $(1),$(EQUIV_STAGE_UNITS)),--hints $(SIGNOFF_DIR)/stages/$(1))
@@ -92,8 +95,10 @@ EQUIV_PART_G_frs_mont_mul-garner := A_W=38 TAG_W=1 MQ_SPLIT=1
 
 part_module = $(firstword $(subst -, ,$(1)))
 part_modules = $(sort $(foreach p,$(EQUIV_PARTS_$(1)),$(call part_module,$(p))))
+# A part is looked for below its unit, or below EQUIV_PART_WITHIN_<part> where
+# two variants of its module below the unit have the same ports.
 # $(1): unit, $(2): part
-part_args = --unit $(call part_module,$(2)) --within $(1) \
+part_args = --unit $(call part_module,$(2)) --within $(or $(EQUIV_PART_WITHIN_$(2)),$(1)) \
   $(addprefix -G ,$(if $(EQUIV_PART_G_$(2)),$(EQUIV_PART_G_$(2)),$(call unit_params,$(call part_module,$(2))))) \
   $(addprefix --blackbox ,$(filter-out $(call part_module,$(2)),$(call part_modules,$(1))))
 unit_boxes = $(addprefix --blackbox ,$(call part_modules,$(1)))
@@ -140,7 +145,7 @@ define equiv_job
 	@mkdir -p $(dir $(SIGNOFF_DIR)/equiv/$(1))
 	@rm -f $(SIGNOFF_DIR)/equiv/$(1).result
 	@tools/equiv_unit.sh --netlist $(2) --work $(SIGNOFF_DIR)/equiv/$(1) --budget $(call job_budget,$(1)) \
-	  --threads $(SIGNOFF_THREADS) $(3) > $(SIGNOFF_DIR)/equiv/$(1).result 2>&1; rc=$$?; \
+	  --threads $(SIGNOFF_THREADS)$(if $(EQUIV_RTL_F), --rtl $(EQUIV_RTL_F)) $(3) > $(SIGNOFF_DIR)/equiv/$(1).result 2>&1; rc=$$?; \
 	  cat $(SIGNOFF_DIR)/equiv/$(1).result; exit $$rc
 endef
 
@@ -163,17 +168,18 @@ PNR_JOBS := $(addprefix pnr/,$(SIGNOFF_UNITS) $(EQUIV_PARTS) frs_top)
 .PHONY: $(addprefix equiv-,$(SYNTH_JOBS) $(PNR_JOBS))
 
 # Both netlists are proved alike: each part alone, each unit with its parts as
-# black boxes, and frs_top with the units as black boxes.
-# $(1): job folder, $(2): netlist, $(3): prerequisite that makes the netlist
+# black boxes, and the top with the units as black boxes.
+# $(1): job folder, $(2): netlist, $(3): prerequisite that makes the netlist,
+# $(4): units (SIGNOFF_UNITS), $(5): top (frs_top)
 define equiv_netlist_rules
-$(foreach u,$(SIGNOFF_UNITS),$(eval equiv-$(1)/$(u): $(3) \
+$(foreach u,$(or $(4),$(SIGNOFF_UNITS)),$(eval equiv-$(1)/$(u): $(3) \
   $(if $(filter $(u),$(EQUIV_STAGE_UNITS)),$(SIGNOFF_DIR)/stages/$(u)/ladder.txt) ; \
   $$(call equiv_job,$(1)/$(u),$(2),--unit $(u) $$(call unit_g,$(u)) $$(call unit_boxes,$(u)))))
-$(foreach u,$(SIGNOFF_UNITS),$(foreach p,$(EQUIV_PARTS_$(u)),$(eval equiv-$(1)/$(u).$(p): $(3) ; \
+$(foreach u,$(or $(4),$(SIGNOFF_UNITS)),$(foreach p,$(EQUIV_PARTS_$(u)),$(eval equiv-$(1)/$(u).$(p): $(3) ; \
   $$(call equiv_job,$(1)/$(u).$(p),$(2),$$(call part_args,$(u),$(p))))))
-$(eval equiv-$(1)/frs_top: $(3) ; \
-  $$(call equiv_job,$(1)/frs_top,$(2),--unit frs_top $$(call unit_g,frs_top) \
-  $$(addprefix --blackbox ,$$(SIGNOFF_UNITS))))
+$(eval equiv-$(1)/$(or $(5),frs_top): $(3) ; \
+  $$(call equiv_job,$(1)/$(or $(5),frs_top),$(2),--unit $(or $(5),frs_top) $$(call unit_g,$(or $(5),frs_top)) \
+  $$(addprefix --blackbox ,$(or $(4),$$(SIGNOFF_UNITS)))))
 endef
 
 $(call equiv_netlist_rules,synth,$(SYNTH_PNR_NETLIST),$(SYNTH_PNR_NETLIST))
@@ -202,11 +208,11 @@ $(SIGNOFF_DIR)/gls/libmodel.so: $(GLS_C)
 	@mkdir -p $(dir $@)
 	gcc -shared -fPIC -O2 -I sw/include -I dv/model $(GLS_C) -o $@ -lcrypto -lm
 
-# $(1): name, $(2): file list, $(3): top and options
+# $(1): name, $(2): file list, $(3): top and options, $(4): top of the netlist (frs_top)
 define gls_run
 	@mkdir -p $(SIGNOFF_DIR)/gls
 	@start=$$(date +%s); \
-	$(SIM_RUN) -f $(2) $(SIGNOFF_DIR)/gls/frs_top_gates.v $(SIGNOFF_CELL_MODELS) -nospecify $(3) \
+	$(SIM_RUN) -f $(2) $(SIGNOFF_DIR)/gls/$(or $(4),frs_top)_gates.v $(SIGNOFF_CELL_MODELS) -nospecify $(3) \
 	  > $(SIGNOFF_DIR)/gls/$(1).log 2>&1; rc=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
 	if [ $$rc -eq 0 ] && grep -q '^ *TEST PASSED *$$' $(SIGNOFF_DIR)/gls/$(1).log && \
@@ -226,3 +232,5 @@ gls: $(SIGNOFF_DIR)/gls/frs_top_gates.v $(SIGNOFF_DIR)/gls/libmodel.so
 reset-x: $(SIGNOFF_DIR)/gls/frs_top_gates.v
 	$(call gls_run,reset_x_1,dv/gls/reset_x_gates.f,--top tb_reset_x --seed 1 +reset_cycles=1)
 	$(call gls_run,reset_x_8,dv/gls/reset_x_gates.f,--top tb_reset_x --seed 1 +reset_cycles=8)
+
+include tools/signoff_ntt.mk
