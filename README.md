@@ -323,8 +323,12 @@ with NUM_LANES 8. `make test` runs the model cross-check against galois, the
 unit benches of `dv/ntt/unit` and the top-level tests of
 `dv/ntt/top/tests.list`, and `make test-long` the tests of
 `dv/ntt/top/long.list`. The block is synthesized by `make synth-ntt`
-(`synth-ntt-full`, `synth-ntt-pnr`). It is not laid out yet, and it has no
-coverage target or formal proofs yet (doc/known_issues.rst).
+(`synth-ntt-full`, `synth-ntt-pnr`). `make pnr-ntt` lays out the layout
+build whole and prints its figures (`make pnr-ntt-report`), and `make
+signoff-ntt` proves its synthesized and routed netlists against the RTL unit
+by unit and runs the gate-level and reset tests on the routed netlist
+(syn/pnr/README.rst, tools/README.rst). The layout has not been run yet, and
+the block has no coverage target or formal proofs yet (doc/known_issues.rst).
 
 Measured with 200-cycle read latency and every ready and valid output of the
 memory model low at random on a quarter of the cycles:
@@ -343,7 +347,7 @@ uncertainty, slack by the synthesis tool's layout estimate:
 | Build | Worst setup slack | Cells | Area | Make target |
 |---|---|---|---|---|
 | default (LOG_N_MAX 17, NUM_LANES 16) | +5 ps | 414,083 | 121,637 um^2 | `make synth-ntt-full` |
-| layout (LOG_N_MAX 13, NUM_LANES 4) | +6 ps | 295,550 | 57,353 um^2 | `make synth-ntt-pnr` |
+| layout (LOG_N_MAX 13, NUM_LANES 4), parts kept for layout | +3 ps | 299,786 | 57,952 um^2 | `make synth-ntt-pnr` |
 
 The pass-2 read rate at 4 and 8 lanes is limited by the lanes, not by the
 read window, which reaches 256 beats in flight at every build. The latest
