@@ -151,11 +151,14 @@ not done or are weak.
 
    * - Item
      - State
-   * - The block is not laid out and its netlists are not checked for
-       equivalence, and it has no gate-level or reset test from X.
-     - Only synthesis has run (``make synth-ntt``). Layout, equivalence and
-       the gate-level checks of the layout build (LOG_N_MAX 13, NUM_LANES 4)
-       are still to be set up.
+   * - The block has not been laid out, and no check has run on a routed
+       netlist.
+     - ``make pnr-ntt`` and ``make signoff-ntt`` are in place for the layout
+       build (LOG_N_MAX 13, NUM_LANES 4). Of the sign-off, only the
+       gate-level test and the reset test from X have run, on the
+       synthesized netlist of ``make synth-ntt-pnr`` (``make gls-ntt`` and
+       ``make reset-x-ntt`` with ``GLS_NTT_NETLIST`` set to it), and both
+       passed. The equivalence jobs have not run on either netlist.
    * - Line and branch coverage of the block's RTL is not measured, and the
        block has no SymbiYosys proofs.
      - Its ordering rules are checked by bound assertions in every simulation
