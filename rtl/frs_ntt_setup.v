@@ -39,8 +39,6 @@ module frs_ntt_setup #(
   localparam RW = `FRS_NTT_RES_W;
   localparam LIMB_W = `FRS_NTT_LIMB_W;
   localparam CONST_W = 5 * RW;
-  localparam DRAIN = 2 * `FRS_MONT_LAT;
-  localparam DRAIN_W = 5;
 
   // limb constants
   wire               const_wr_en;
@@ -135,24 +133,11 @@ module frs_ntt_setup #(
       .idle           (table_idle)
   );
 
-  // after a stop the multipliers still hold operations of the old job, so
-  // setup_idle waits until they have left the pipelines
-  localparam [DRAIN_W-1:0] DRAIN_CYCLES = DRAIN;
-
-  reg [DRAIN_W-1:0] drain_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      drain_reg <= {DRAIN_W{1'b0}};
-    end else if (stop && !(check_idle && table_idle)) begin
-      drain_reg <= DRAIN_CYCLES;
-    end else if (drain_reg != {DRAIN_W{1'b0}}) begin
-      drain_reg <= drain_reg - 1'b1;
-    end
-  end
-
+  // setup_idle can rise while a multiplier still holds operations of a stopped job. Their
+  // results land before the next job loads its slots, because the sequencer keeps
+  // setup_start low for 9 cycles after such a stop (a_start_after_stop).
   assign setup_done = check_done;
   assign setup_fail = check_fail;
-  assign setup_idle = check_idle && table_idle && (drain_reg == {DRAIN_W{1'b0}});
+  assign setup_idle = check_idle && table_idle;
 
 endmodule
