@@ -178,11 +178,13 @@ not done or are weak.
    * - The long list runs under the simulator only.
      - Every test of the main list also runs under Verilator. The long
        tests were left to the simulator to keep ``make ci`` short.
-   * - The stop drain counter of ``frs_ntt_setup`` (24 cycles) is not
-       exercised by any test.
-     - A planted removal of it was not caught, because results left in the
-       multipliers cannot reach a new job at the spacing that the sequencer
-       allows.
+   * - The setup unit has no stop drain counter. It relies on the sequencer
+       keeping ``setup_start`` low for 9 cycles after a stop that found setup
+       busy (``a_start_after_stop``), and no test comes close to that spacing.
+     - In the top-level tests the read engine drains for much longer than
+       9 cycles under ``stop``, so the shortest spacing is never reached. The
+       argument is given in Four-step NTT block microarchitecture, section
+       frs_ntt_setup, Stop.
    * - The corner turn of the unload path holds 2 + ceil(29 / tile cycles)
        tiles (3 at 16 lanes, 27 kbit) where the plan budgeted two (18 kbit).
      - Two tiles cannot keep one beat a cycle, because a tile's last factor

@@ -747,9 +747,26 @@ Stop
 
 While ``stop`` is high both units return to idle, the parameter command is
 withdrawn, beats are ignored, and no table write or ``tbl_ready`` is made.
-``setup_idle`` stays low for 24 cycles after a stop that found a unit busy,
-so that no operation of the abandoned job is still in a multiplier when the
-next job starts.
+``setup_idle`` rises in the cycle after the first stop cycle, while the
+multipliers may still hold operations of the abandoned job. Their results
+are written into slot or file registers of the next job only before that
+job loads them, for the following reasons:
+
+* The last Montgomery operation of the check unit is issued in the first stop
+  cycle, and its result is written 12 cycles later (``FRS_MONT_LAT``).
+* The check unit loads its first slot at least 4 cycles after
+  ``setup_start``, because the parameter command and at least one beat come
+  first.
+* After a stop that found setup busy, the sequencer holds ``stop`` for at
+  least 3 cycles (idle must be seen in two cycles) and then passes through
+  six states before ``ST_SETUP``. ``setup_start`` therefore comes at least
+  9 cycles after the first stop cycle, and the first load 13 cycles after it.
+* The table unit starts only after a complete check phase of the new job,
+  and it marks a file entry valid only from a result that arrives while its
+  program runs.
+
+The spacing of 9 cycles is a requirement on the sequencer and is asserted by
+``a_start_after_stop`` in the setup checker.
 
 frs_ntt_core
 ------------
