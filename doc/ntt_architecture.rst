@@ -618,7 +618,10 @@ cleared, both command readies are low, no burst enters the AR register (a
 burst already presented stays valid until accepted), and R beats are accepted
 and counted but not delivered or checked. ``rd_idle`` is high when no command
 is held, the AR register is empty, no beat is in flight and the beat pipeline
-is empty.
+is empty. A beat accepted while ``stop`` is high does not enter the beat
+pipeline. From the third cycle of a stop on, ``rd_idle`` is therefore high
+exactly when no burst is presented on AR and every beat of the issued bursts
+has been accepted, so it rises in the cycle after the last R beat.
 
 frs_ntt_dma_wr
 --------------

@@ -381,6 +381,39 @@ module tb_ntt_dma_rd;
     end
   end
 
+  // rd_idle under stop: from the third stop cycle on it is high exactly when no burst is
+  // presented on AR and every beat of the issued bursts has been accepted
+  int stop_cycles = 0;
+  int beats_owed = 0;
+  int idle_after_beat = 0;
+  bit beat_in_stop = 1'b0;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      beats_owed = 0;
+    end else begin
+      stop_cycles = stop ? stop_cycles + 1 : 0;
+      if (stop_cycles == 1) beat_in_stop = 1'b0;
+      if (stop_cycles >= 3) begin
+        bit expect_idle;
+        expect_idle = !arvalid && (beats_owed == 0);
+        if (rd_idle != expect_idle) begin
+          fail($sformatf("rd_idle %0d in stop cycle %0d with %0d beats owed and arvalid %0d",
+                         rd_idle, stop_cycles, beats_owed, arvalid));
+        end else if (rd_idle && beat_in_stop) begin
+          idle_after_beat++;
+          checks++;
+          beat_in_stop = 1'b0;
+        end
+      end
+      if (arvalid && arready) beats_owed += int'(arlen) + 1;
+      if (rvalid && rready) begin
+        beats_owed--;
+        if (stop_cycles >= 2) beat_in_stop = 1'b1;
+      end
+    end
+  end
+
   // waits for every expected beat and for the engine to go idle
   task automatic drain();
     int waited = 0;
@@ -500,6 +533,23 @@ module tb_ntt_dma_rd;
         end
         send_segments(100, 5);
         drain();
+      end
+      "stop_idle": begin
+        for (int round = 0; round < 24; round++) begin
+          fork
+            send_segments(60, 20);
+            begin
+              repeat ($urandom_range(5, 120)) @(negedge clk);
+              stop_now();
+            end
+          join
+          drain();
+          next_addr = next_addr + 8192;
+        end
+        $display("rd_idle rose after a beat taken under stop in %0d of 24 stops", idle_after_beat);
+        if (idle_after_beat < 12) begin
+          fail($sformatf("only %0d stops ended with a beat taken under stop", idle_after_beat));
+        end
       end
       "perf":  measure(8 * `FRS_NTT_RD_WINDOW / SEG_BEATS);
       default: fail($sformatf("unknown test %s", test_name));
