@@ -13,7 +13,8 @@ PNR_NTT_UNITS = $(SYNTH_NTT_UNITS)
 
 # Same halo and hierarchy as the Forsterite-CRT top, so that the units and
 # parts reach 6_final.v with the ports of the RTL.
-PNR_SETTINGS_frs_ntt_top := MACRO_PLACE_HALO="6 6" OPENROAD_HIERARCHICAL=1
+PNR_SETTINGS_frs_ntt_top := MACRO_PLACE_HALO="6 6" OPENROAD_HIERARCHICAL=1 \
+  PRE_FLOORPLAN_TCL=$(abspath syn/pnr/keep_dead_logic.tcl)
 
 .PHONY: pnr-ntt pnr-ntt-layout pnr-ntt-report
 

@@ -16,4 +16,5 @@ PNR_KEEP := $(sort $(PNR_KEEP_frs_intt) $(PNR_KEEP_frs_garner))
 
 # The top keeps its units as modules in the routed netlist, so that each can
 # be proved against its RTL apart from the wiring between them.
-PNR_SETTINGS_frs_top := MACRO_PLACE_HALO="6 6" OPENROAD_HIERARCHICAL=1
+PNR_SETTINGS_frs_top := MACRO_PLACE_HALO="6 6" OPENROAD_HIERARCHICAL=1 \
+  PRE_FLOORPLAN_TCL=$(abspath syn/pnr/keep_dead_logic.tcl)
