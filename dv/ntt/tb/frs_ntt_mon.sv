@@ -34,6 +34,11 @@ interface frs_ntt_mon (
   // later than this after an error or an abort are reported.
   int unsigned stop_slack = 16;
 
+  // Set by a test that queues jobs behind failing ones. A request in the areas
+  // of a later job then ends a running job whose traffic is not known, since
+  // irq cannot mark its end while older entries are unread.
+  bit follow_areas;
+
   typedef enum int {
     AREA_NONE,
     AREA_PRM,
@@ -139,6 +144,7 @@ interface frs_ntt_mon (
     aw_pending = 0;
     rd_beats_out = 0;
     wr_beats_out = 0;
+    follow_areas = 0;
     start_job_state();
   endfunction
 
@@ -256,6 +262,26 @@ interface frs_ntt_mon (
     end
   endfunction
 
+  // jobs passed over made no access, which only an unknown job may do
+  function automatic void follow(longint unsigned lo, longint unsigned hi, bit is_write);
+    int j = active % JOBS;
+    if (!follow_areas || !running() || known_traffic[j] ||
+        area_of(j, lo, hi, is_write) != AREA_NONE)
+      return;
+    for (int k = active + 1; k < pushed; k++) begin
+      if (area_of(k % JOBS, lo, hi, is_write) != AREA_NONE) begin
+        if (ar_head != ar_tail || aw_head != aw_tail)
+          tb_fail($sformatf("%s at %h of a later job with %0d read and %0d write bursts of the running job outstanding",
+                            is_write ? "AW" : "AR", lo, ar_tail - ar_head, aw_tail - aw_head));
+        active = k;
+        start_job_state();
+        return;
+      end
+      if (known_traffic[k % JOBS])
+        return;
+    end
+  endfunction
+
   function automatic void check_late(int j, string channel, longint unsigned addr);
     if (stop_cycle[j] != 0 && cycle > stop_cycle[j] + stop_slack) begin
       late_bursts[j]++;
@@ -287,6 +313,10 @@ interface frs_ntt_mon (
       rd_beats_out = 0;
       wr_beats_out = 0;
     end else begin
+      if (arvalid && !ar_pending)
+        follow(64'(araddr), 64'(araddr) + 32 * (64'(arlen) + 1), 1'b0);
+      if (awvalid && !aw_pending)
+        follow(64'(awaddr), 64'(awaddr) + 32 * (64'(awlen) + 1), 1'b1);
       j = active % JOBS;
       seg = running() ? seg_count(j) : 1;
 
