@@ -1,5 +1,6 @@
 -f rtl/frs_ntt.f
 -f rtl/frs_ntt_sva.f
++incdir+dv/ntt/top
 dv/tb/frs_tb_pkg.sv
 dv/tb/frs_tb_if.sv
 dv/tb/frs_axil_if.sv

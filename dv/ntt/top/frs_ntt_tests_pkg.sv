@@ -4,6 +4,8 @@ package frs_ntt_tests_pkg;
   import frs_tb_pkg::*;
   import frs_ntt_env_pkg::*;
 
+`include "frs_ntt_stream.svh"
+
   class frs_ntt_tests extends frs_ntt_env;
 
     function new(virtual frs_tb_if tb, virtual frs_axil_if axil_bus, virtual frs_axi_mem mem,
@@ -53,6 +55,7 @@ package frs_ntt_tests_pkg;
         "irq": test_irq();
         "perf": test_perf();
         "checker_selftest": test_checker_selftest();
+        "mixed_stream": run_mixed_stream(this);
         default: tb_fail($sformatf("unknown test '%s'", name));
       endcase
     endtask
