@@ -168,13 +168,18 @@ not done or are weak.
    * - The model is cross-checked against galois up to N = 256 only, and at
        the job level at N = 2^10.
      - Larger sizes rest on the model's own full-length transform.
-   * - The random streams inject bus errors only with the job queue drained,
-       and no aborts or out-of-range words, and stay at logN up to 12 (14 in
-       the long list) and L up to 4. The job barrier is checked only by the
-       chain test. The saturation of the cycle count, the wrap of the
-       performance counters and the exact one-cycle delay of ``irq`` are not
-       tested.
-     - Directed tests cover each error, abort and queue case on its own.
+   * - The mixed streams leave IRQ_ENABLE clear and never have a SUBMIT
+       refused. An ABORT taken before the job's first request or after its
+       last response may end either way, and its stop latency is then not
+       checked. The memory comparison after a failed job does not cover the
+       areas of the jobs queued around it. The saturation of the cycle
+       count, the wrap of the performance counters and the exact one-cycle
+       delay of ``irq`` are not tested. The mixed streams run under the
+       simulator only.
+     - Directed tests cover the interrupt, the refused SUBMIT and the early
+       ABORT. A stray write into a neighbour's area is still caught by the
+       monitor, which checks every write address against the running job's
+       areas. ``random_stream`` keeps its earlier limits.
    * - The long list runs under the simulator only.
      - Every test of the main list also runs under Verilator. The long
        tests were left to the simulator to keep ``make ci`` short.

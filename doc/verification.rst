@@ -735,6 +735,150 @@ SymbiYosys proofs yet. Its ordering rules (pass barrier, next-limb rule, job
 barrier, stop latency) are checked by the bound checkers in every
 simulation only.
 
+Random streams of the four-step NTT block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The mixed stream (``+test=mixed_stream``, ``dv/ntt/top/frs_ntt_stream.svh``)
+runs good jobs and failing jobs of every kind in one sequence, from one
+thread of register accesses. Up to nine jobs are submitted and not yet
+popped, so up to eight can wait in the job queue behind the running one, and
+failing jobs have others queued behind them. A good job is an ordinary
+job, an in-place job, or a chained job that reads the destination of the job
+submitted just before it, with its own scratch and a copy of its moduli, in
+either direction. The first job of a stream runs at the stream's largest
+logN and the second at its largest L. Other shapes are drawn at random,
+limited by ``+log_n_hi``, ``+limbs_hi`` and ``+words_max`` (the largest N L).
+The memory model's read latency (8 to 250 cycles), B latency (1 to 250) and
+ready and valid rate (low on up to 40% of the cycles) change every few jobs.
+
+About half of the jobs after the first two take a failure card from a
+shuffled deck that holds each of the following once. The deck is refilled
+when it is empty, and a stream fails unless it has used the whole first
+deck.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cards
+     - Job
+   * - PARAM, checks 1 to 5
+     - one limb at random fails the check
+   * - BAD_JOB, rules 1 to 5
+     - logN 0, 9, LOG_N_MAX + 1 or 31, L 0, 65 or 127, one area not
+       aligned, one area ending above 2^40, or one of six overlaps
+   * - INPUT_RANGE, source
+     - a source word of a random limb equal to q, above q, or with bit 36 or
+       bit 63 set
+   * - INPUT_RANGE, scratch
+     - a scratch word changed as above once every pass-1 write of a random
+       limb has its response, before pass 2 reads it
+   * - BUS_ERROR, SLVERR and DECERR at five places
+     - R on a parameter beat, on a source beat of a random limb and on a
+       scratch beat of a random limb, B on a scratch write of limb 0 and on a
+       destination write of a random limb
+   * - ABORT, five cards
+     - after a random share (up to three quarters) of the job's R beats, in
+       the check phase after its first request, right after SUBMIT, with a
+       good job of the same tag queued behind it, and a PARAM job while its
+       parameter array is read
+
+Between jobs the stream also writes ABORT with tags that no job has, and
+with the tag of the job just submitted while STATUS shows that the job ahead
+of it still waits too. Neither may change any outcome.
+
+Every entry is popped in submission order and its tag, status, limb, phase,
+check, channel and response are compared with the model. A bus error's
+limb and phase follow from the address of the injection, and must also
+match the response the monitor saw. An OK job must have every destination
+word and the whole scratch image of the model, and a failed job must leave
+the destination as the environment's image check requires
+(``dv/ntt/README.rst``). Before a job that is planned to fail or may be
+aborted is submitted, the stream takes a snapshot of the memory model's
+backing store (``frs_mem_snap_take`` in ``dv/tb/frs_mem.c``). When the job
+has been popped, every word written or changed since must lie in one of
+these areas:
+
+- the job's own destination and scratch, unless it ended with BAD_JOB or
+  PARAM,
+- the destination and scratch of the jobs that were ahead of it and not yet
+  popped when the snapshot was taken,
+- any area of the jobs submitted after it, which the test fills before
+  submitting them.
+
+The first comparison of a run also plants a word in the gap after the job's
+last area, and must report exactly that word. The areas of a popped job are
+returned to the unwritten state in the store and in every snapshot, so long
+streams stay small.
+
+The interface specification does not let the testbench see the cycle a job
+leaves the queue or the cycle its entry is written, so an ABORT is judged by
+the job's traffic at the cycle its write is taken:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Traffic of the job when the ABORT write is taken
+     - Outcome required
+   * - a first request seen, and still an R beat or two B responses to come
+     - ABORTED, and no request later than 16 cycles after it
+   * - no request yet, or all its traffic done
+     - ABORTED or the model's outcome, and a job of the same tag queued
+       behind it may also end ABORTED
+
+Each build runs a short stream in ``make test`` and a long one in ``make
+test-long``. The wall time is that of one simulation under the simulator on
+the shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build (LOG_N_MAX, NUM_LANES)
+     - Jobs
+     - logN, L, N L
+     - Result
+     - Wall time (s)
+   * - ntt_mixed_stream
+     - 17, 16
+     - 120
+     - 10 to 12, 1 to 8, up to 2^15
+     - pass
+     - 20
+   * - ntt_layout_mixed_stream
+     - 13, 4
+     - 120
+     - 10 to 12, 1 to 8, up to 2^14
+     - pass
+     - 15
+   * - ntt_n12l8_mixed_stream
+     - 12, 8
+     - 120
+     - 10 to 12, 1 to 8, up to 2^14
+     - pass
+     - 11
+   * - ntt_mixed_stream_long
+     - 17, 16
+     - 150
+     - 10 to 17, 1 to 64, up to 2^19
+     - pass
+     - 248
+   * - ntt_layout_mixed_stream_long
+     - 13, 4
+     - 150
+     - 10 to 13, 1 to 64, up to 2^17
+     - pass
+     - 133
+   * - ntt_n12l8_mixed_stream_long
+     - 12, 8
+     - 150
+     - 10 to 12, 1 to 64, up to 2^17
+     - pass
+     - 85
+
+The mixed streams run under the simulator only. Verilator reads the
+testbench with them without a warning, but no Verilator model of it has
+been built.
+
 Mutants
 -------
 

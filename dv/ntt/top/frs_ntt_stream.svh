@@ -367,8 +367,8 @@
       return e;
     endfunction
 
-    // The ABORT is written once the job has taken this many R beats, a
-    // percentage of them past its parameter beats, or 0 for the check phase.
+    // the ABORT goes out after the parameter beats and a share of the rest,
+    // or at the job's first request when no share is given
     function frs_ntt_stream_entry make_abort(string kind, bit early, int min_percent,
                                              int max_percent);
       int log_n;
