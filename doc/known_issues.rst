@@ -174,8 +174,8 @@ not done or are weak.
        checked. The memory comparison after a failed job does not cover the
        areas of the jobs queued around it. The saturation of the cycle
        count, the wrap of the performance counters and the exact one-cycle
-       delay of ``irq`` are not tested. The mixed streams run under the
-       simulator only.
+       delay of ``irq`` are not tested. The lists run the mixed streams
+       under the simulator only.
      - Directed tests cover the interrupt, the refused SUBMIT and the early
        ABORT. A stray write into a neighbour's area is still caught by the
        monitor, which checks every write address against the running job's

@@ -875,9 +875,11 @@ the shared machine.
      - pass
      - 85
 
-The mixed streams run under the simulator only. Verilator reads the
-testbench with them without a warning, but no Verilator model of it has
-been built.
+The lists run the mixed streams under the simulator only. A Verilator
+model of the default build (the build command of ``dv/run_tests.py`` with one
+job) passed the stream of ``ntt_mixed_stream`` once, with the same plusargs,
+in 197 s. The model was built with the lint and style warnings off, as
+the runner builds it, and Verilator gave no other warning.
 
 Mutants
 -------
