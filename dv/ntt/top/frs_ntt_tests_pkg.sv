@@ -53,6 +53,8 @@ package frs_ntt_tests_pkg;
         "irq": test_irq();
         "perf": test_perf();
         "checker_selftest": test_checker_selftest();
+        "abort_sweep": test_abort_sweep();
+        "param_page": test_param_page();
         default: tb_fail($sformatf("unknown test '%s'", name));
       endcase
     endtask
@@ -1063,6 +1065,8 @@ package frs_ntt_tests_pkg;
       tb_expected_fails = 0;
       free(job);
     endtask
+
+    `include "frs_ntt_cover_tests.svh"
 
   endclass
 
