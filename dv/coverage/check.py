@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Merges the coverage.dat files of a coverage run and checks the line and
-branch figures of the RTL and the cover points of the test plan."""
+branch figures of the RTL and the cover points of the test plans, for
+Forsterite-CRT and for the four-step NTT block apart."""
 
 import argparse
 import os
@@ -11,6 +12,14 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 POINT_LINE = re.compile(r"^C '(.*)' (\d+)$")
 PLAN_NAME = re.compile(r"``((?:cg_\w+\.\w+\.\w+)|(?:c_\w+))``")
+
+
+# blocks reported apart: name, test-plan section and the RTL files counted
+BLOCKS = [
+    ("Forsterite-CRT", "Cover points", lambda s: not os.path.basename(s).startswith("frs_ntt_")),
+    ("four-step NTT", "Coverage of the four-step NTT block",
+     lambda s: os.path.basename(s).startswith("frs_ntt_")),
+]
 
 
 class CoverageError(Exception):
@@ -68,8 +77,8 @@ def read_exclusions(path):
 def read_plan(path, section):
     with open(path) as handle:
         text = handle.read()
-    match = re.search(r"^" + re.escape(section) + r"\n-+\n(.*?)(?=^\S[^\n]*\n[-=]+\n|\Z)", text,
-                      re.MULTILINE | re.DOTALL)
+    match = re.search(r"^" + re.escape(section) + r"\n[-~]+\n(.*?)(?=^\S[^\n]*\n[-=~]+\n|\Z)",
+                      text, re.MULTILINE | re.DOTALL)
     if not match:
         raise CoverageError(f"{path}: no section '{section}'")
     names = PLAN_NAME.findall(match.group(1))
@@ -131,7 +140,6 @@ def main():
                         help="build folder of the run, with coverage_tests.txt and a folder per test")
     parser.add_argument("--exclusions", default=os.path.join(ROOT, "dv/coverage/exclusions.txt"))
     parser.add_argument("--plan", default=os.path.join(ROOT, "doc/verification.rst"))
-    parser.add_argument("--section", default="Cover points")
     parser.add_argument("--line-target", type=float, default=90.0)
     parser.add_argument("--branch-target", type=float, default=90.0)
     parser.add_argument("--report", default=None, help="file for the per-file table")
@@ -206,58 +214,71 @@ def main():
         entry[2] += 1
         entry[3] += count > 0
 
-    report = ["file                       lines hit/total      branches hit/total   uncovered lines"]
-    for source in sorted(per_file, key=lambda s: per_file[s][0] - per_file[s][1], reverse=True):
-        total, hit, br_total, br_hit, missed = per_file[source]
-        ranges = []
-        for line_no in sorted(missed):
-            if ranges and line_no <= ranges[-1][1] + 2:
-                ranges[-1][1] = line_no
+    failed = False
+    report = []
+    for block, section, members in BLOCKS:
+        files = {s: v for s, v in per_file.items() if members(s)}
+        if not files:
+            raise CoverageError(f"no {block} file in the merged data")
+        table = [f"{block}", "file                       lines hit/total      "
+                 "branches hit/total   uncovered lines"]
+        for source in sorted(files, key=lambda s: files[s][0] - files[s][1], reverse=True):
+            total, hit, br_total, br_hit, missed = files[source]
+            ranges = []
+            for line_no in sorted(missed):
+                if ranges and line_no <= ranges[-1][1] + 2:
+                    ranges[-1][1] = line_no
+                else:
+                    ranges.append([line_no, line_no])
+            text = ",".join(f"{a}" if a == b else f"{a}-{b}" for a, b in ranges)
+            table.append(f"{source:26} {hit:5}/{total:<5} {100.0 * hit / max(total, 1):5.1f}%   "
+                         f"{br_hit:5}/{br_total:<5} {100.0 * br_hit / max(br_total, 1):5.1f}%   "
+                         f"{text}")
+        print("\n".join(table))
+        report += table + [""]
+
+        line_total = sum(v[0] for v in files.values())
+        line_hit = sum(v[1] for v in files.values())
+        branch_total = sum(v[2] for v in files.values())
+        branch_hit = sum(v[3] for v in files.values())
+        if line_total == 0 or branch_total == 0:
+            raise CoverageError(f"no {block} line or branch counted")
+        line_pct = 100.0 * line_hit / line_total
+        branch_pct = 100.0 * branch_hit / branch_total
+        print(f"{block} lines: {line_hit} of {line_total} ({line_pct:.2f}%), "
+              f"target {args.line_target:g}%")
+        print(f"{block} branches: {branch_hit} of {branch_total} ({branch_pct:.2f}%), target "
+              f"{args.branch_target:g}%")
+        if line_pct < args.line_target:
+            print(f"FAIL: {block} line coverage below target")
+            failed = True
+        if branch_pct < args.branch_target:
+            print(f"FAIL: {block} branch coverage below target")
+            failed = True
+
+        plan = read_plan(args.plan, section)
+        missed = []
+        for name in plan:
+            if name not in user:
+                print(f"cover point {name}: not in the data")
+                missed.append(name)
+            elif user[name] == 0:
+                print(f"cover point {name}: not hit")
+                missed.append(name)
             else:
-                ranges.append([line_no, line_no])
-        text = ",".join(f"{a}" if a == b else f"{a}-{b}" for a, b in ranges)
-        report.append(f"{source:26} {hit:5}/{total:<5} {100.0 * hit / max(total, 1):5.1f}%   "
-                      f"{br_hit:5}/{br_total:<5} {100.0 * br_hit / max(br_total, 1):5.1f}%   {text}")
-    line_total = sum(v[0] for v in per_file.values())
-    line_hit = sum(v[1] for v in per_file.values())
-    branch_total = sum(v[2] for v in per_file.values())
-    branch_hit = sum(v[3] for v in per_file.values())
-    line_pct = 100.0 * line_hit / line_total
-    branch_pct = 100.0 * branch_hit / branch_total
-    print("\n".join(report))
+                print(f"cover point {name}: {user[name]}")
+        print(f"{block} cover points: {len(plan) - len(missed)} of {len(plan)} hit")
+        if missed:
+            print(f"FAIL: {block} cover points missed: " + ", ".join(missed))
+            failed = True
+        print()
+
     if args.report:
         with open(args.report, "w") as handle:
-            handle.write("\n".join(report) + "\n")
+            handle.write("\n".join(report))
     for entry in exclusions:
         if entry[4] == 0:
             print(f"note: exclusion {entry[0]} {entry[1]}-{entry[2]} matches no counted line")
-
-    failed = False
-    print(f"lines: {line_hit} of {line_total} ({line_pct:.2f}%), target {args.line_target:g}%")
-    print(f"branches: {branch_hit} of {branch_total} ({branch_pct:.2f}%), target "
-          f"{args.branch_target:g}%")
-    if line_pct < args.line_target:
-        print("FAIL: line coverage below target")
-        failed = True
-    if branch_pct < args.branch_target:
-        print("FAIL: branch coverage below target")
-        failed = True
-
-    plan = read_plan(args.plan, args.section)
-    missed = []
-    for name in plan:
-        if name not in user:
-            print(f"cover point {name}: not in the data")
-            missed.append(name)
-        elif user[name] == 0:
-            print(f"cover point {name}: not hit")
-            missed.append(name)
-        else:
-            print(f"cover point {name}: {user[name]}")
-    print(f"cover points: {len(plan) - len(missed)} of {len(plan)} hit")
-    if missed:
-        print("FAIL: cover points missed: " + ", ".join(missed))
-        failed = True
     print("coverage " + ("FAILED" if failed else "PASSED"))
     return 1 if failed else 0
 

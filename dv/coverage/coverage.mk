@@ -1,5 +1,5 @@
 COVERAGE_BUILD := $(BUILD)/coverage
-COVERAGE_LISTS := --list dv/coverage/tests.list --list 'dv/unit/*/tests.list'
+COVERAGE_LISTS := --list dv/coverage/tests.list --list 'dv/unit/*/tests.list' --list dv/coverage/ntt_tests.list
 
 .PHONY: coverage
 
