@@ -156,12 +156,31 @@ not done or are weak.
      - Only synthesis has run (``make synth-ntt``). Layout, equivalence and
        the gate-level checks of the layout build (LOG_N_MAX 13, NUM_LANES 4)
        are still to be set up.
-   * - Line and branch coverage of the block's RTL is not measured, and the
-       block has no SymbiYosys proofs.
+   * - The block has no SymbiYosys proofs.
      - Its ordering rules are checked by bound assertions in every simulation
-       only. The core bench's two Verilator tests reach every line of the
-       core's own files, and the setup bench every line of the setup unit,
-       in runs that are not part of ``make coverage``.
+       only.
+   * - The coverage of the block comes from its top-level tests alone. The
+       unit benches of ``dv/ntt/unit`` are not part of ``make coverage``, and
+       the default arms of the state cases of ``frs_ntt_seq`` and
+       ``frs_ntt_regs`` are excluded as unreachable.
+     - The top-level runs reach every other line and branch. Toggle and
+       expression coverage are not measured, as for Forsterite-CRT.
+   * - ``frs_ntt_cover`` repeats the state encoding of ``frs_ntt_seq`` and
+       reads its ``state_reg``, ``pass_reg`` and ``err_now`` by name, and the
+       shape points know the three test builds by their LOG_N_MAX and
+       NUM_LANES.
+     - A change of those names or states, or of the builds, must be made in
+       the cover module too, or the phase and shape points are sampled
+       wrongly or fail to compile. A gate-level testbench of the block must
+       leave the module out.
+   * - The window points count beats at ``m_axi`` (AR to R, AW to B), not
+       the engines' own counters.
+     - A window that is full only inside an engine, with a burst in the AR
+       register not yet accepted, is not counted as full.
+   * - ``make coverage`` builds three more Verilator models for the block
+       (512 s with one compile job each), and its six NTT runs take 210 s
+       (doc/verification.rst, Coverage of the four-step NTT block).
+     - The time of ``make ci`` with them has not been measured.
    * - The register block, queues and sequencer have no unit bench.
      - They are tested through the top-level list only, so their mutant rows
        run the slower top-level tests.

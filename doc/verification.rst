@@ -505,10 +505,11 @@ Its data is not counted, and the check prints its name and reason.
 The per-file figures and uncovered lines are printed and written to
 ``build/coverage/files.txt``.
 
-The figures count the Verilog files under ``rtl/`` only. The checkers under
-``rtl/sva/`` and the testbench are not counted. Lines listed in
-``dv/coverage/exclusions.txt`` are not counted either, and each is given
-there with its reason.
+The figures count the Verilog files under ``rtl/`` only, and those of the
+four-step NTT block are given apart (Four-step NTT block, Coverage of the
+four-step NTT block). The checkers under ``rtl/sva/`` and the testbench are
+not counted. Lines listed in ``dv/coverage/exclusions.txt`` are not counted
+either, and each is given there with its reason.
 
 Verilator counts the following:
 
@@ -730,11 +731,219 @@ interface specification.
      - ``frs_ntt_dma_rd`` and ``frs_ntt_dma_wr``
      - the bench's own memory and tag records
 
-The block's line and branch coverage is not measured and it has no
-SymbiYosys proofs yet. Its ordering rules (pass barrier, next-limb rule, job
-barrier, stop latency) are checked by the bound checkers in every
-simulation only.
+The block has no SymbiYosys proofs yet. Its ordering rules (pass barrier,
+next-limb rule, job barrier, stop latency) are checked by the bound checkers
+in every simulation only.
 
+Coverage of the four-step NTT block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make coverage`` also runs the tests of ``dv/coverage/ntt_tests.list`` on
+the top-level testbench of the block, at the default build (LOG_N_MAX 17,
+NUM_LANES 16), the layout build (13, 4) and LOG_N_MAX 12 with NUM_LANES 8,
+from one Verilator model per build. Each run takes several tests in turn,
+each from reset. The figures of the block count the files
+``rtl/frs_ntt_*.v`` and are reported apart from those of Forsterite-CRT,
+against the same targets of 90% of lines and 90% of branches. The shared
+building blocks (``frs_mont_mul``, ``frs_mul36``, ``frs_fifo`` and
+``frs_ram_1r1w``) stay in the Forsterite-CRT figures, with the hits of both
+blocks. ``frs_ntt_queue.v`` holds no procedural code and adds nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Target
+     - Make target
+   * - lines of ``rtl/frs_ntt_*.v``
+     - 100% (1,356 of 1,356)
+     - at least 90%
+     - ``make coverage``
+   * - branches of ``rtl/frs_ntt_*.v``
+     - 100% (605 of 605)
+     - at least 90%
+     - ``make coverage``
+   * - cover points below
+     - 63 of 63
+     - every point
+     - ``make coverage``
+   * - excluded lines
+     - 2, the default arms of the state cases of ``frs_ntt_seq`` and
+       ``frs_ntt_regs``
+     - unreachable only
+     - ``make coverage``
+
+The cover points are covergroup bins of ``frs_ntt_cover``
+(``dv/ntt/tb/frs_ntt_cover.sv``), which is bound to ``frs_ntt_top`` and so
+is compiled into every top-level simulation of the block. It reads the
+descriptor of the job queue head when a job starts, the completion entry
+when it is written, the sequencer state in the cycle of the first error or
+abort of a job, and the handshakes at ``m_axi``. The window points count
+beats at the port, from the AR handshake to the R beat and from the AW
+handshake to the B response. A BAD_JOB rule is counted only for a
+descriptor that breaks that rule alone, from the rules of the interface
+specification (Jobs), and the shape bins name the build and are summed
+over the builds by name.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Points
+     - Hit when
+     - Tests that hit them
+   * - ``cg_ntt_status.cp_status.ok``, ``cg_ntt_status.cp_status.bad_job``,
+       ``cg_ntt_status.cp_status.param``,
+       ``cg_ntt_status.cp_status.input_range``,
+       ``cg_ntt_status.cp_status.bus_error``,
+       ``cg_ntt_status.cp_status.aborted``
+     - a completion entry with that status is written
+     - OK in every run, the others in the error tests below
+   * - ``cg_ntt_bad_job.cp_rule.log_n``, ``cg_ntt_bad_job.cp_rule.limbs``,
+       ``cg_ntt_bad_job.cp_rule.align``, ``cg_ntt_bad_job.cp_rule.area_end``,
+       ``cg_ntt_bad_job.cp_rule.overlap``
+     - a BAD_JOB entry is written for a descriptor that breaks only the
+       rule on logN, on L, on alignment, on the end of an area or on overlap
+     - bad_jobs
+   * - ``cg_ntt_param.cp_check.q_range``, ``cg_ntt_param.cp_check.q_even``,
+       ``cg_ntt_param.cp_check.q_mod``, ``cg_ntt_param.cp_check.psi_range``,
+       ``cg_ntt_param.cp_check.psi_order``
+     - a PARAM entry names that check
+     - param_checks
+   * - ``cg_ntt_input_range.cp_phase.pass1``,
+       ``cg_ntt_input_range.cp_phase.pass2``
+     - an INPUT_RANGE entry names that phase
+     - input_range
+   * - ``cg_ntt_bus_error.chan_resp.r_x_slverr``,
+       ``cg_ntt_bus_error.chan_resp.r_x_decerr``,
+       ``cg_ntt_bus_error.chan_resp.b_x_slverr``,
+       ``cg_ntt_bus_error.chan_resp.b_x_decerr``
+     - a BUS_ERROR entry names that channel and response
+     - bus_error
+   * - ``cg_ntt_stop.cp_phase.validation``, ``cg_ntt_stop.cp_phase.check``,
+       ``cg_ntt_stop.cp_phase.pass1``, ``cg_ntt_stop.cp_phase.barrier``,
+       ``cg_ntt_stop.cp_phase.pass2``, ``cg_ntt_stop.cp_phase.finish``
+     - the first error or abort of a job comes while the sequencer validates
+       (from the pop to VAL_DECIDE), in SETUP or CHECK, in BATCH of pass 1,
+       in BARRIER, in BATCH of pass 2 or in FINISH
+     - abort and abort_sweep (validation, check), param_checks (check),
+       bus_error (every phase but validation)
+   * - ``cg_ntt_event.cp_event.job_queue_full``,
+       ``cg_ntt_event.cp_event.cpl_queue_full``
+     - the job queue or the completion queue becomes full
+     - job_queue_full, cpl_queue_full
+   * - ``cg_ntt_event.cp_event.in_place``
+     - an in-place job ends OK
+     - in_place, bad_jobs
+   * - ``cg_ntt_event.cp_event.read_window_full``,
+       ``cg_ntt_event.cp_event.write_window_full``
+     - 256 read beats are in flight, or 128 write beats await their B
+       response
+     - read_rate, logn_sweep
+   * - ``cg_ntt_shape.cp_shape.default_log_n_10_forward``,
+       ``cg_ntt_shape.cp_shape.default_log_n_10_inverse``,
+       ``cg_ntt_shape.cp_shape.default_log_n_11_forward``,
+       ``cg_ntt_shape.cp_shape.default_log_n_11_inverse``,
+       ``cg_ntt_shape.cp_shape.default_log_n_12_forward``,
+       ``cg_ntt_shape.cp_shape.default_log_n_12_inverse``,
+       ``cg_ntt_shape.cp_shape.default_log_n_13_forward``,
+       ``cg_ntt_shape.cp_shape.default_log_n_13_inverse``,
+       ``cg_ntt_shape.cp_shape.default_log_n_14_forward``,
+       ``cg_ntt_shape.cp_shape.default_log_n_14_inverse``,
+       ``cg_ntt_shape.cp_shape.default_log_n_15_forward``,
+       ``cg_ntt_shape.cp_shape.default_log_n_15_inverse``,
+       ``cg_ntt_shape.cp_shape.default_log_n_16_forward``,
+       ``cg_ntt_shape.cp_shape.default_log_n_16_inverse``,
+       ``cg_ntt_shape.cp_shape.default_log_n_17_forward``,
+       ``cg_ntt_shape.cp_shape.default_log_n_17_inverse``
+     - a job of that logN and direction ends OK on the default build
+     - ``cov_ntt_default_sweep``
+   * - ``cg_ntt_shape.cp_shape.layout_log_n_10_forward``,
+       ``cg_ntt_shape.cp_shape.layout_log_n_10_inverse``,
+       ``cg_ntt_shape.cp_shape.layout_log_n_11_forward``,
+       ``cg_ntt_shape.cp_shape.layout_log_n_11_inverse``,
+       ``cg_ntt_shape.cp_shape.layout_log_n_12_forward``,
+       ``cg_ntt_shape.cp_shape.layout_log_n_12_inverse``,
+       ``cg_ntt_shape.cp_shape.layout_log_n_13_forward``,
+       ``cg_ntt_shape.cp_shape.layout_log_n_13_inverse``
+     - the same on the layout build
+     - ``cov_ntt_layout_sweep``
+   * - ``cg_ntt_shape.cp_shape.n12l8_log_n_10_forward``,
+       ``cg_ntt_shape.cp_shape.n12l8_log_n_10_inverse``,
+       ``cg_ntt_shape.cp_shape.n12l8_log_n_11_forward``,
+       ``cg_ntt_shape.cp_shape.n12l8_log_n_11_inverse``,
+       ``cg_ntt_shape.cp_shape.n12l8_log_n_12_forward``,
+       ``cg_ntt_shape.cp_shape.n12l8_log_n_12_inverse``
+     - the same on the build with LOG_N_MAX 12 and NUM_LANES 8
+     - ``cov_ntt_n12l8_sweep``
+
+Two directed tests were written for lines that no other test reached. Both
+check every entry and image against the model, and both also run under the
+simulator in ``dv/ntt/top/tests.list``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Content
+   * - abort_sweep
+     - ABORT after a good and a bad descriptor, one cycle later each time,
+       so that it lands in every cycle of validation, in the one cycle of
+       SETUP and early in the check phase
+   * - param_page
+     - parameter arrays of 3 and 36 limbs that start 32 and 64 bytes before
+       a 4 KiB page ends, so that the read engine cuts a burst at the page
+
+The three models and the six runs were timed one at a time at the lowest
+priority, beside a layout that held the machine, so they are upper bounds.
+The models were built with one compile job each, where ``dv/run_tests.py``
+gives a coverage build four.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Model build (s)
+     - Run
+     - Tests
+     - Run time (s)
+   * - default
+     - 289
+     - ``cov_ntt_default_sweep``
+     - logn_sweep at L = 1
+     - 56.7
+   * - default
+     - 
+     - ``cov_ntt_default_errors``
+     - perf, bad_jobs, param_checks, input_range, bus_error, abort,
+       abort_sweep, param_page, in_place
+     - 30.1
+   * - layout
+     - 106
+     - ``cov_ntt_layout_sweep``
+     - logn_sweep at L = 1, read_rate
+     - 15.3
+   * - layout
+     - 
+     - ``cov_ntt_layout_errors``
+     - bus_error, abort, input_range, job_queue_full, cpl_queue_full,
+       reset_mid_job
+     - 26.9
+   * - LOG_N_MAX 12, NUM_LANES 8
+     - 117
+     - ``cov_ntt_n12l8_sweep``
+     - logn_sweep at L = 1, read_rate
+     - 5.7
+   * - LOG_N_MAX 12, NUM_LANES 8
+     - 
+     - ``cov_ntt_n12l8_mix``
+     - perf, registers, bad_jobs, param_checks, input_range, bus_error,
+       abort, abort_sweep, param_page, reset_mid_job, job_queue_full,
+       cpl_queue_full, in_place, chain, irq, edge_residues, alternate,
+       round_trip, random_stream
+     - 75.7
+
+The models took 512 s and the runs 210 s in all.
 Mutants
 -------
 

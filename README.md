@@ -323,8 +323,9 @@ with NUM_LANES 8. `make test` runs the model cross-check against galois, the
 unit benches of `dv/ntt/unit` and the top-level tests of
 `dv/ntt/top/tests.list`, and `make test-long` the tests of
 `dv/ntt/top/long.list`. The block is synthesized by `make synth-ntt`
-(`synth-ntt-full`, `synth-ntt-pnr`). It is not laid out yet, and it has no
-coverage target or formal proofs yet (doc/known_issues.rst).
+(`synth-ntt-full`, `synth-ntt-pnr`), and `make coverage` measures its RTL
+apart from that of Forsterite-CRT. It is not laid out yet, and it has no
+formal proofs yet (doc/known_issues.rst).
 
 Measured with 200-cycle read latency and every ready and valid output of the
 memory model low at random on a quarter of the cycles:
@@ -336,6 +337,7 @@ memory model low at random on a quarter of the cycles:
 | Pass-2 read rate, N = 2^13, 4 lanes, 2 limbs, forward / inverse (beats a cycle) | 0.319 / 0.303 | measured | ntt_layout_read_rate (`make test`) |
 | Pass-2 read rate, N = 2^13, 4 lanes, 8 limbs, forward (beats a cycle) | 0.319 | measured | ntt_layout_rate_pass2 (`make test-long`) |
 | Pass-2 read rate, N = 2^12, 8 lanes, 2 limbs, forward / inverse (beats a cycle) | 0.504 / 0.500 | measured | ntt_n12l8_read_rate (`make test`) |
+| Line and branch coverage of rtl/frs_ntt_*.v, cover points of the block | 100% of lines (1,356 of 1,356), 100% of branches (605 of 605), 63 of 63 cover points, 2 lines excluded | at least 90% each, every cover point | `make coverage` |
 
 Synthesis for ASAP7 (RVT, slow corner) at 2.60 ns with the 80 ps setup
 uncertainty, slack by the synthesis tool's layout estimate:
