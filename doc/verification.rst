@@ -943,7 +943,10 @@ gives a coverage build four.
        round_trip, random_stream
      - 75.7
 
-The models took 512 s and the runs 210 s in all.
+The models took 512 s and the runs 210 s in all. The whole coverage set of
+both blocks (87 runs) then passed from prebuilt models in 992 s with one
+run at a time, and the Forsterite-CRT figures stayed at 2,428 of 2,428
+lines, 908 of 908 branches and 42 of 42 cover points.
 Mutants
 -------
 
