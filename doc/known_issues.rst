@@ -177,6 +177,11 @@ not done or are weak.
        the engines' own counters.
      - A window that is full only inside an engine, with a burst in the AR
        register not yet accepted, is not counted as full.
+   * - The perf test compares the counters with the monitor's totals, which
+       the reset between the tests of one simulation does not clear.
+     - perf passes only as the first test of a comma-separated run, and
+       fails with PERF_RD_BEATS far below the beats seen otherwise. The
+       coverage runs put it first.
    * - ``make coverage`` builds three more Verilator models for the block
        (512 s with one compile job each), and its six NTT runs take 210 s
        (doc/verification.rst, Coverage of the four-step NTT block).
