@@ -56,6 +56,8 @@ package frs_ntt_tests_pkg;
         "perf": test_perf();
         "checker_selftest": test_checker_selftest();
         "mixed_stream": run_mixed_stream(this);
+        "abort_sweep": test_abort_sweep();
+        "param_page": test_param_page();
         default: tb_fail($sformatf("unknown test '%s'", name));
       endcase
     endtask
@@ -1066,6 +1068,8 @@ package frs_ntt_tests_pkg;
       tb_expected_fails = 0;
       free(job);
     endtask
+
+    `include "frs_ntt_cover_tests.svh"
 
   endclass
 

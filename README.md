@@ -327,8 +327,9 @@ unit benches of `dv/ntt/unit` and the top-level tests of
 build whole and prints its figures (`make pnr-ntt-report`), and `make
 signoff-ntt` proves its synthesized and routed netlists against the RTL unit
 by unit and runs the gate-level and reset tests on the routed netlist
-(syn/pnr/README.rst, tools/README.rst). The layout has not been run yet, and
-the block has no coverage target or formal proofs yet (doc/known_issues.rst).
+(syn/pnr/README.rst, tools/README.rst). `make coverage` measures its RTL apart
+from that of Forsterite-CRT. The layout has not been run yet, and the
+block has no formal proofs yet (doc/known_issues.rst).
 
 Measured with 200-cycle read latency and every ready and valid output of the
 memory model low at random on a quarter of the cycles:
@@ -340,6 +341,7 @@ memory model low at random on a quarter of the cycles:
 | Pass-2 read rate, N = 2^13, 4 lanes, 2 limbs, forward / inverse (beats a cycle) | 0.319 / 0.303 | measured | ntt_layout_read_rate (`make test`) |
 | Pass-2 read rate, N = 2^13, 4 lanes, 8 limbs, forward (beats a cycle) | 0.319 | measured | ntt_layout_rate_pass2 (`make test-long`) |
 | Pass-2 read rate, N = 2^12, 8 lanes, 2 limbs, forward / inverse (beats a cycle) | 0.504 / 0.500 | measured | ntt_n12l8_read_rate (`make test`) |
+| Line and branch coverage of rtl/frs_ntt_*.v, cover points of the block | 100% of lines (1,356 of 1,356), 100% of branches (605 of 605), 63 of 63 cover points, 2 lines excluded | at least 90% each, every cover point | `make coverage` |
 
 Synthesis for ASAP7 (RVT, slow corner) at 2.60 ns with the 80 ps setup
 uncertainty, slack by the synthesis tool's layout estimate:
