@@ -99,9 +99,16 @@ part_modules = $(sort $(foreach p,$(EQUIV_PARTS_$(1)),$(call part_module,$(p))))
 # two variants of its module below the unit have the same ports.
 # $(1): unit, $(2): part
 part_args = --unit $(call part_module,$(2)) --within $(or $(EQUIV_PART_WITHIN_$(2)),$(1)) \
-  $(addprefix -G ,$(if $(EQUIV_PART_G_$(2)),$(EQUIV_PART_G_$(2)),$(call unit_params,$(call part_module,$(2))))) \
-  $(addprefix --blackbox ,$(filter-out $(call part_module,$(2)),$(call part_modules,$(1))))
+  $(addprefix -G ,$(call part_g,$(2))) \
+  $(addprefix --blackbox ,$(filter-out $(call part_module,$(2)),$(call part_modules,$(1)))) \
+  $(if $(call part_stage,$(1),$(2)),--hints $(call part_stage,$(1),$(2)))
 unit_boxes = $(addprefix --blackbox ,$(call part_modules,$(1)))
+
+# Parts proved with the stages of a synthesis of the part alone as hints, named
+# as unit.part, as EQUIV_STAGE_UNITS does for whole units.
+EQUIV_STAGE_PARTS ?=
+part_stage = $(if $(filter $(1).$(2),$(EQUIV_STAGE_PARTS)),$(SIGNOFF_DIR)/stages-part/$(1).$(2))
+part_g = $(if $(EQUIV_PART_G_$(1)),$(EQUIV_PART_G_$(1)),$(call unit_params,$(call part_module,$(1))))
 unit_parts = $(foreach p,$(EQUIV_PARTS_$(1)),$(1).$(p))
 
 GLS_TEST ?= ntt_n10_l3_signed
@@ -137,6 +144,18 @@ $(SIGNOFF_DIR)/stages/%/ladder.txt:
 	  --same-polarity --apart-behind-keeps -D FRS_MACROS -I rtl -f $(RTL_F) rtl/frs_ram_macro.v \
 	  $(addprefix -G ,$(call unit_params,$*)) --stages $(dir $@) -o $(SIGNOFF_DIR)/stages/$*.v \
 	  > $(SIGNOFF_DIR)/stages/$*.log 2>&1 || { tail -20 $(SIGNOFF_DIR)/stages/$*.log; exit 1; }
+	@test -f $@
+
+# the stem is unit.part; the file list and parameters are those of the job
+# that needs the stages
+$(SIGNOFF_DIR)/stages-part/%/ladder.txt:
+	@rm -rf $(dir $@); mkdir -p $(dir $@)
+	echo 'create_clock -name clk -period 2600 [get_ports clk]' > $(dir $@)clock.sdc
+	gatesyn --top $(call part_module,$(word 2,$(subst ., ,$*))) $(addprefix --lib ,$(SIGNOFF_LIBS)) \
+	  --threads $(SIGNOFF_THREADS) --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --sdc $(dir $@)clock.sdc \
+	  --same-polarity --apart-behind-keeps -D FRS_MACROS -I rtl -f $(or $(EQUIV_RTL_F),$(RTL_F)) rtl/frs_ram_macro.v \
+	  $(addprefix -G ,$(call part_g,$(word 2,$(subst ., ,$*)))) --stages $(dir $@) -o $(dir $@)part.v \
+	  > $(dir $@)synth.log 2>&1 || { tail -20 $(dir $@)synth.log; exit 1; }
 	@test -f $@
 
 # one proof a unit, each with a result file that the summary reads
@@ -175,7 +194,8 @@ define equiv_netlist_rules
 $(foreach u,$(or $(4),$(SIGNOFF_UNITS)),$(eval equiv-$(1)/$(u): $(3) \
   $(if $(filter $(u),$(EQUIV_STAGE_UNITS)),$(SIGNOFF_DIR)/stages/$(u)/ladder.txt) ; \
   $$(call equiv_job,$(1)/$(u),$(2),--unit $(u) $$(call unit_g,$(u)) $$(call unit_boxes,$(u)))))
-$(foreach u,$(or $(4),$(SIGNOFF_UNITS)),$(foreach p,$(EQUIV_PARTS_$(u)),$(eval equiv-$(1)/$(u).$(p): $(3) ; \
+$(foreach u,$(or $(4),$(SIGNOFF_UNITS)),$(foreach p,$(EQUIV_PARTS_$(u)),$(eval equiv-$(1)/$(u).$(p): $(3) \
+  $(if $(call part_stage,$(u),$(p)),$(call part_stage,$(u),$(p))/ladder.txt) ; \
   $$(call equiv_job,$(1)/$(u).$(p),$(2),$$(call part_args,$(u),$(p))))))
 $(eval equiv-$(1)/$(or $(5),frs_top): $(3) ; \
   $$(call equiv_job,$(1)/$(or $(5),frs_top),$(2),--unit $(or $(5),frs_top) $$(call unit_g,$(or $(5),frs_top)) \

@@ -41,6 +41,10 @@ EQUIV_PART_WITHIN_frs_mont_mul-ntt_side := frs_ntt_setup_table
 EQUIV_PART_G_frs_mont_mul-ntt_chain := A_W=36 TAG_W=12
 EQUIV_PART_WITHIN_frs_mont_mul-ntt_chain := frs_ntt_setup_table
 
+# The parameter check of the routed netlist left 18 points undecided after
+# 1,800 s without hints.
+EQUIV_STAGE_PARTS += frs_ntt_setup.frs_ntt_setup_check
+
 # wall-clock budgets in seconds, the same for both netlists
 EQUIV_NTT_BUDGET ?= 1800
 EQUIV_BUDGET_frs_ntt_regs := 600
