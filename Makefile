@@ -1,6 +1,8 @@
 BUILD ?= build
 PYTHON ?= python3
-JOBS ?= $(shell nproc)
+# cores this process may run on, as taskset leaves them
+CORES := $(shell nproc)
+JOBS ?= $(CORES)
 MODELS ?= $(BUILD)/models
 
 include tools/tools.mk
@@ -22,7 +24,7 @@ PARAMS_tiny := LOG_N_MAX=10 L_MAX=2 NUM_BF=2
 PARAMS_bf4 := LOG_N_MAX=16 L_MAX=24 NUM_BF=4
 
 .PHONY: all ci ci-checks ci-tests lint lint-verilator lint-slang test test-unit test-model \
-  test-extra test-long test-sims elab clean
+  test-extra test-long test-sims test-times elab clean
 
 all: lint test elab
 
@@ -62,11 +64,17 @@ test-long:
 	$(PYTHON) dv/run_tests.py -j $(JOBS) --build $(BUILD)/tests-long --models $(MODELS) \
 	  $(foreach l,$(LONG_LISTS),--list $(l))
 
-# the simulations of make test and make test-long in one pool, so the long runs
-# start first
+# The simulations of make test and make test-long run in one pool, so the long
+# runs start first. The models of make coverage are built in the same pool, so
+# that coverage does not wait for the largest one.
 test-sims:
 	$(PYTHON) dv/run_tests.py -j $(JOBS) --build $(BUILD)/tests --models $(MODELS) \
-	  $(foreach l,$(LONG_LISTS),--add-list $(l))
+	  $(foreach l,$(LONG_LISTS),--add-list $(l)) \
+	  $(subst --list,--prebuild-list,$(COVERAGE_LISTS)) --prebuild-suite extra,coverage
+
+# the recorded seconds that order the tests, from the runs of the last make ci
+test-times:
+	$(PYTHON) dv/update_times.py $(BUILD)/tests/times.tsv $(BUILD)/coverage/times.tsv
 
 elab:
 	@set -e; for cfg in $(CONFIGS); do \
@@ -114,8 +122,9 @@ clean:
 
 # Two lanes run side by side: the simulations, and the checks with the mutants.
 # The checks lane runs as a second shell process, not as a job of this make,
-# because a make jobserver would hold back the proof tools' own jobs; its
-# output is printed when both lanes are done. Each phase prints its wall time.
+# because a make jobserver would hold back the proof tools' own jobs. Its
+# output is printed when both lanes are done. Each phase records its wall and
+# CPU time.
 CI_TIMES := $(BUILD)/ci-times.txt
 CI_CHECKS_LOG := $(BUILD)/ci-checks.log
 CI_CHECKS := lint elab formal mutant-proofs mutants garner-fault
@@ -123,20 +132,22 @@ CI_TESTS := test-model test-sims coverage
 
 ci:
 	@mkdir -p $(BUILD); rm -f $(CI_TIMES) $(CI_CHECKS_LOG)
+	@echo "make ci on $(CORES) cores, $(JOBS) jobs"
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory ci-checks > $(CI_CHECKS_LOG) 2>&1 & checks=$$!; \
 	$(MAKE) --no-print-directory ci-tests; tests=$$?; \
 	wait $$checks; checks=$$?; \
 	echo "checks lane output:"; cat $(CI_CHECKS_LOG); \
-	echo "phase times (s), two lanes side by side on $$(nproc) cores:"; cat $(CI_TIMES); \
+	echo "phase times, two lanes side by side on $(CORES) cores:"; \
+	$(PYTHON) dv/ci_times.py --record $(CI_TIMES) report; \
 	echo "make ci: $$(( $$(date +%s) - start )) s"; \
 	test $$tests -eq 0 && test $$checks -eq 0
 
 ci-checks ci-tests:
-	@set -e; for phase in $(if $(filter ci-checks,$@),$(CI_CHECKS),$(CI_TESTS)); do \
-	  start=$$(date +%s); \
-	  $(MAKE) --no-print-directory $$phase || { echo "$$phase FAILED after $$(( $$(date +%s) - start )) s" >> $(CI_TIMES); exit 1; }; \
-	  echo "$$phase $$(( $$(date +%s) - start ))" >> $(CI_TIMES); \
+	@set -e; lane=$(if $(filter ci-checks,$@),checks,sims); \
+	for phase in $(if $(filter ci-checks,$@),$(CI_CHECKS),$(CI_TESTS)); do \
+	  $(PYTHON) dv/ci_times.py --record $(CI_TIMES) run $$lane $$phase -- \
+	    $(MAKE) --no-print-directory $$phase; \
 	done
 
 include syn/synth.mk

@@ -10,7 +10,9 @@ import json
 import os
 import queue
 import re
+import resource
 import shlex
+import signal
 import subprocess
 import sys
 import threading
@@ -20,10 +22,12 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 DEFAULT_LISTS = ["dv/unit/*/tests.list", "dv/top/tests.list", "dv/ntt/unit/*/tests.list",
                  "dv/ntt/top/tests.list"]
 KNOWN_FILE = "dv/known_failures.txt"
+TIMES_FILE = "dv/test_times.tsv"
 BUILD_LOCK = threading.Lock()
+TIMES_LOCK = threading.Lock()
 SHARED_BUILDS = {}
 SHARED_BUILD_TIMEOUT = 3600
-COVERAGE_BUILD_JOBS = 4
+MODEL_BUILD_JOBS = 4
 SOURCE_DIRS = ["rtl", "dv", "sw/include"]
 SOURCE_EXTS = (".v", ".sv", ".vh", ".svh", ".f", ".c", ".h")
 _SOURCE_DIGEST = None
@@ -158,15 +162,18 @@ def default_command(test, lib):
     return [cmd]
 
 
-def verilator_command(test, work, coverage=False, obj=None):
+# Code that runs once at start-up is compiled without optimization. At -O1,
+# gcc spent ten minutes on the one function that registers the coverage points
+# of the top-level model, while the per-cycle code stays at -O1.
+def verilator_command(test, work, coverage=False, obj=None, jobs=MODEL_BUILD_JOBS):
     obj = obj or os.path.join(work, "obj")
     build = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
              "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
              "-f", test.filelist, "--top-module", test.top, "--Mdir", obj,
-             "-o", "sim", "-j", "2", "-CFLAGS", "-O1 -I" + os.path.join(ROOT, "sw/include")
-             + " -I" + os.path.join(ROOT, "dv/model")]
+             "-o", "sim", "-j", str(jobs),
+             "-CFLAGS", f"-I{os.path.join(ROOT, 'sw/include')} -I{os.path.join(ROOT, 'dv/model')}",
+             "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0"]
     if coverage:
-        build[build.index("-j") + 1] = str(COVERAGE_BUILD_JOBS)
         build += ["--coverage-line", "--coverage-user"]
     for define in test.defines:
         build += ["-D" + define]
@@ -182,11 +189,70 @@ def verilator_command(test, work, coverage=False, obj=None):
     return [build, run]
 
 
+# The job count is left out of the stamp, because it changes how the model is
+# compiled but not what it does.
+def build_stamp(build):
+    index = build.index("-j")
+    return json.dumps([build[:index] + build[index + 2:], source_digest()])
+
+
 # Coverage runs build each testbench and parameter set once and run every test
 # of it from that model, because a top-level build takes several minutes.
 def model_key(test):
     key = json.dumps([test.top, test.filelist, test.defines, test.params, test.c_files])
     return hashlib.sha1(key.encode()).hexdigest()[:16]
+
+
+def model_name(test):
+    return " ".join([test.top, test.filelist] + test.params + ["+" + d for d in test.defines])
+
+
+# Each command runs in a process group of its own, so a time-out stops its
+# compilers too, and its CPU time is that of the group once reaped.
+def run_command(cmd, out, timeout):
+    proc = subprocess.Popen(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                            start_new_session=True)
+    expired = threading.Event()
+
+    def stop():
+        expired.set()
+        try:
+            os.killpg(proc.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+    timer = threading.Timer(timeout, stop)
+    timer.start()
+    try:
+        _, status, usage = os.wait4(proc.pid, 0)
+    finally:
+        timer.cancel()
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    if expired.is_set():
+        raise subprocess.TimeoutExpired(cmd, timeout)
+    return proc.returncode, cpu
+
+
+def record_time(path, kind, name, wall, cpu, status):
+    with TIMES_LOCK:
+        with open(path, "a") as handle:
+            handle.write(f"{kind}\t{name}\t{wall:.1f}\t{cpu:.1f}\t{status}\n")
+
+
+def read_times():
+    times = {}
+    path = os.path.join(ROOT, TIMES_FILE)
+    if os.path.exists(path):
+        with open(path) as handle:
+            for number, line in enumerate(handle, 1):
+                if not line.strip() or line.startswith("#"):
+                    continue
+                fields = line.rstrip("\n").split("\t")
+                if len(fields) != 4:
+                    raise ValueError(f"{TIMES_FILE}:{number}: needs kind, name, wall and cpu")
+                times[(fields[0], fields[1])] = float(fields[2])
+    return times
 
 
 # A model is reused from an earlier run only when its command and every source
@@ -209,7 +275,7 @@ def source_digest():
         return _SOURCE_DIGEST
 
 
-def shared_build(test, models_dir, log):
+def shared_build(test, models_dir, log, jobs=MODEL_BUILD_JOBS, times_path=None):
     digest = model_key(test)
     with BUILD_LOCK:
         entry = SHARED_BUILDS.setdefault(digest, {"lock": threading.Lock(), "ok": None})
@@ -218,24 +284,29 @@ def shared_build(test, models_dir, log):
     stamp_path = os.path.join(obj, "built.stamp")
     with entry["lock"]:
         if entry["ok"] is None:
-            build, _ = verilator_command(test, obj, True, obj)
-            stamp = json.dumps([build, source_digest()])
+            build, _ = verilator_command(test, obj, True, obj, jobs)
+            stamp = build_stamp(build)
             if os.path.exists(stamp_path) and open(stamp_path).read() == stamp:
                 entry["ok"] = True
+                entry["built"] = False
             else:
                 if os.path.exists(stamp_path):
                     os.remove(stamp_path)
                 os.makedirs(obj, exist_ok=True)
+                start = time.time()
+                cpu = 0.0
                 with open(build_log, "w") as out:
                     out.write("$ " + " ".join(shlex.quote(c) for c in build) + "\n")
                     out.flush()
                     try:
-                        proc = subprocess.run(build, cwd=ROOT, stdout=out,
-                                              stderr=subprocess.STDOUT,
-                                              timeout=SHARED_BUILD_TIMEOUT)
-                        entry["ok"] = proc.returncode == 0
+                        returncode, cpu = run_command(build, out, SHARED_BUILD_TIMEOUT)
+                        entry["ok"] = returncode == 0
                     except subprocess.TimeoutExpired:
                         entry["ok"] = False
+                entry["built"] = True
+                if times_path:
+                    record_time(times_path, "model", model_name(test), time.time() - start, cpu,
+                                "PASS" if entry["ok"] else "FAIL")
                 if entry["ok"]:
                     with open(stamp_path, "w") as handle:
                         handle.write(stamp)
@@ -246,20 +317,12 @@ def shared_build(test, models_dir, log):
     return obj
 
 
-def prebuild(test, models_dir):
-    start = time.time()
-    try:
-        shared_build(test, models_dir, io.StringIO())
-        print(f"model of {test.name} ready  {time.time() - start:.1f} s", flush=True)
-    except OSError as error:
-        print(f"model of {test.name}: {error}", flush=True)
-
-
-def run_one(test, build_dir, models_dir, coverage=False):
+def run_one(test, build_dir, models_dir, coverage, jobs, times_path):
     work = os.path.join(build_dir, test.name)
     os.makedirs(work, exist_ok=True)
     log_path = os.path.join(work, "sim.log")
     start = time.time()
+    cpu = 0.0
     status = "FAIL"
     note = ""
     with open(log_path, "w") as log:
@@ -270,7 +333,7 @@ def run_one(test, build_dir, models_dir, coverage=False):
                 stale = os.path.join(work, "coverage.dat")
                 if os.path.exists(stale):
                     os.remove(stale)
-                obj = shared_build(test, models_dir, log)
+                obj = shared_build(test, models_dir, log, jobs, times_path)
                 commands = verilator_command(test, work, True, obj)[1:]
                 start = time.time()
             else:
@@ -281,9 +344,8 @@ def run_one(test, build_dir, models_dir, coverage=False):
                 log.write("$ " + " ".join(shlex.quote(c) for c in cmd) + "\n")
                 log.flush()
                 remaining = max(1, test.timeout - (time.time() - start))
-                proc = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-                                      timeout=remaining)
-                returncode = proc.returncode
+                returncode, used = run_command(cmd, log, remaining)
+                cpu += used
                 if returncode != 0:
                     break
         except subprocess.TimeoutExpired:
@@ -308,7 +370,32 @@ def run_one(test, build_dir, models_dir, coverage=False):
             note = "no coverage.dat written"
         else:
             note = "TEST FAILED in log"
-    return test, status, note, time.time() - start, log_path
+    seconds = time.time() - start
+    record_time(times_path, "test", test.name, seconds, cpu, status)
+    return test, status, note, seconds, log_path
+
+
+def read_names(path):
+    names = {}
+    with open(os.path.join(ROOT, path)) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.strip()
+            if not text or text.startswith("#"):
+                continue
+            name, _, reason = text.partition(" ")
+            if not reason.strip():
+                raise ValueError(f"{path}:{number}: '{name}' has no reason")
+            names[name] = reason.strip()
+    return names
+
+
+def select(tests, suite, pattern):
+    if suite != "all":
+        suites = suite.split(",")
+        tests = [t for t in tests if t.suite in suites]
+    if pattern:
+        tests = [t for t in tests if re.search(pattern, t.name)]
+    return tests
 
 
 def main():
@@ -319,6 +406,15 @@ def main():
     parser.add_argument("--filter", default=None, help="regular expression on test names")
     parser.add_argument("--suite", default="ci",
                         help="suite to run (ci, extra, coverage or all), or several joined by commas")
+    parser.add_argument("--prebuild-list", action="append", default=[],
+                        help="test list glob whose Verilator models are built in this run, for a "
+                        "later run with the same --models, without running its tests")
+    parser.add_argument("--prebuild-suite", default="extra,coverage",
+                        help="suites of --prebuild-list whose models are built")
+    parser.add_argument("--leave-out", default=None,
+                        help="file of test names with reasons, left out of this run")
+    parser.add_argument("--only", default=None,
+                        help="file of test names with reasons, the only tests of this run")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "tests"))
     parser.add_argument("--models", default=None,
@@ -329,12 +425,25 @@ def main():
                         "write each test's coverage.dat")
     args = parser.parse_args()
 
-    tests = read_lists((args.list or DEFAULT_LISTS) + args.add_list)
-    if args.suite != "all":
-        suites = args.suite.split(",")
-        tests = [t for t in tests if t.suite in suites]
-    if args.filter:
-        tests = [t for t in tests if re.search(args.filter, t.name)]
+    run_start = time.time()
+    tests = select(read_lists((args.list or DEFAULT_LISTS) + args.add_list), args.suite,
+                   args.filter)
+    for path, keep in ((args.leave_out, False), (args.only, True)):
+        if not path:
+            continue
+        named = read_names(path)
+        unknown = sorted(set(named) - {t.name for t in tests})
+        if unknown:
+            raise ValueError(f"{path} names tests that this run does not select: "
+                             + ", ".join(unknown))
+        if not keep:
+            for name, reason in named.items():
+                print(f"left out: {name} ({reason})")
+        tests = [t for t in tests if (t.name in named) == keep]
+    later = []
+    if args.prebuild_list:
+        later = [t for t in select(read_lists(args.prebuild_list), args.prebuild_suite, None)
+                 if t.sim == "verilator"]
     known = read_known()
     if not tests:
         print("no test selected")
@@ -343,31 +452,56 @@ def main():
     os.makedirs(args.build, exist_ok=True)
     models_dir = os.path.abspath(args.models or os.path.join(args.build, "models"))
     os.makedirs(models_dir, exist_ok=True)
+    times_path = os.path.join(args.build, "times.tsv")
+    with open(times_path, "w") as handle:
+        handle.write("# kind\tname\twall s\tcpu s\tstatus\n")
+    build_jobs = max(1, min(MODEL_BUILD_JOBS, args.jobs))
 
-    # longest runs first, so that no core idles at the end
-    tests.sort(key=lambda t: (-t.timeout, t.sim != "verilator"))
+    # Longest runs first, so that no core idles at the end. The recorded time
+    # of a test is used where the table has one, its time limit otherwise.
+    times = read_times()
+
+    def expected(test):
+        return times.get(("test", test.name), test.timeout)
+
+    tests.sort(key=lambda t: (-expected(t), t.sim != "verilator", t.name))
     if args.coverage:
         with open(os.path.join(args.build, "coverage_tests.txt"), "w") as manifest:
             manifest.write("".join(t.name + "\n" for t in tests))
 
-    # Models build on threads of their own. A worker takes the first test of
-    # the sorted list that can run, so no worker waits on a build while
-    # another test could run.
+    # Models build on threads of their own, the model with the longest build
+    # and test behind it first. A worker takes the first test of the sorted
+    # list that can run, so no worker waits on a build while another test
+    # could run.
     models = {}
-    for test in tests:
+    chains = {}
+    for test in tests + later:
         if test.sim == "verilator":
-            models.setdefault(model_key(test), test)
+            key = model_key(test)
+            models.setdefault(key, test)
+            chain = times.get(("model", model_name(test)), 0) + expected(test)
+            chains[key] = max(chains.get(key, 0), chain)
+    run_keys = {model_key(t) for t in tests if t.sim == "verilator"}
     if models:
-        print(f"building or reusing {len(models)} Verilator models", flush=True)
+        print(f"building or reusing {len(models)} Verilator models "
+              f"({len(models) - len(run_keys)} for a later run)", flush=True)
     ready = set()
     pending = list(tests)
     cond = threading.Condition()
     done = queue.Queue()
 
-    def build(test):
-        prebuild(test, models_dir)
+    def build(key):
+        test = models[key]
+        start = time.time()
+        try:
+            shared_build(test, models_dir, io.StringIO(), build_jobs, times_path)
+            state = "built" if SHARED_BUILDS[key].get("built") else "reused"
+            print(f"model {model_name(test)} {state}  {time.time() - start:.1f} s", flush=True)
+        except OSError as error:
+            later_note = "" if key in run_keys else " (for a later run)"
+            print(f"model {model_name(test)}{later_note}: {error}", flush=True)
         with cond:
-            ready.add(model_key(test))
+            ready.add(key)
             cond.notify_all()
 
     def work():
@@ -382,12 +516,14 @@ def main():
                         pending.remove(pick)
                         break
                     cond.wait()
-            done.put(run_one(pick, args.build, models_dir, args.coverage))
+            done.put(run_one(pick, args.build, models_dir, args.coverage, build_jobs,
+                             times_path))
 
     passed = failed = known_failed = 0
-    builders = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2))
-    for test in models.values():
-        builders.submit(build, test)
+    builders = concurrent.futures.ThreadPoolExecutor(
+        max_workers=max(1, args.jobs // build_jobs))
+    for key in sorted(models, key=lambda k: -chains[k]):
+        builders.submit(build, key)
     workers = [threading.Thread(target=work, daemon=True) for _ in range(args.jobs)]
     for worker in workers:
         worker.start()
@@ -405,6 +541,10 @@ def main():
             failed += 1
             print(f"FAIL  {test.name}  {note}  log {rel_log}", flush=True)
     builders.shutdown()
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"run time {time.time() - run_start:.0f} s, CPU time of builds and tests "
+          f"{usage.ru_utime + usage.ru_stime:.0f} s, times in "
+          f"{os.path.relpath(times_path, ROOT)}")
     if known_failed:
         print(f"{known_failed} known issue(s) failed as listed in {KNOWN_FILE}")
     print(f"{passed} passed, {failed} failed")
