@@ -86,6 +86,17 @@ Verification gaps
        case arm) take any value in the reference.
      - That is the rule for such references. Six small units were also
        proved without this allowance on an earlier netlist.
+   * - The Forsterite-CRT top-level tests that have a coverage twin of the
+       same seed (listed at the top of ``dv/top/tests.list``) run only under
+       Verilator, in two states, so an X that reaches a checked value in
+       these tests is not seen.
+     - Each test runs once, to save CI time (doc/verification.rst, Run time).
+       Every test left in ``dv/top/tests.list``, among them the random and
+       stream tests, still runs under the simulator in four states.
+   * - The NTT top-level tests run under Verilator only within the three
+       multi-test runs of ``dv/ntt/top/tests.list``. A difference between
+       the simulators in any other test would not be seen.
+     - The per-test Verilator runs were dropped to save CI time.
    * - Mutant m34 of ``frs_ntt_core`` (reset value of ``started_bit_reg``)
        survives and is not proved equivalent, so the rows of ntt_core do not
        run in ``make mutants``.

@@ -812,59 +812,121 @@ Run time
 ``test-model``, then ``test-sims`` (the tests of ``make test`` and ``make
 test-long`` in one pool) and ``coverage``. The check lane, a second process,
 runs ``lint``, ``elab``, ``formal``, ``mutant-proofs``, ``mutants`` and
-``garner-fault``. ``dv/run_tests.py`` builds each Verilator model once per
-testbench, macros and parameters, on threads of its own, with line and
-branch coverage compiled in, and keeps it in ``build/models``. The tests of
-``make test``, ``make test-long`` and ``make coverage`` all run from these
-models, and a model is reused only while its build command and every source
-file under ``rtl``, ``dv`` and ``sw/include`` are unchanged. Tests start in
-the order of their wall-clock limits, longest first, and a worker never
-waits for a model while another test could run.
+``garner-fault``. The job count is the number of cores that ``nproc``
+reports, which follows ``taskset``. When both lanes are done,
+``dv/ci_times.py`` prints the wall and CPU time of every phase, the time of
+each lane and the CPU time of all phases together.
 
-``.ci/run`` on a clean clone of the final tree with an empty HOME passed in
-2,659 s (44.3 minutes) on an otherwise idle machine with 8 cores, for both
-blocks, against the aim of half an hour. Its results were 6,442 and 338
-model cross-checks, 323 unit, top-level and long tests, 16 formal proofs, 3
-mutant proofs, 39 mutants killed, 3 proved and 2 waived, the Garner distance fault
-caught, and 100% of the 2,428 lines and 908 branches of the Forsterite-CRT
-RTL with 42 of 42 cover points.
+``dv/run_tests.py`` builds each Verilator model once per testbench, macros
+and parameters, on threads of its own, with line and branch coverage
+compiled in, and keeps it in ``build/models``. ``test-sims`` also builds the
+models of ``make coverage``, so that coverage starts with its models ready.
+A model is reused only while its build command, apart from the job count,
+and every source file under ``rtl``, ``dv`` and ``sw/include`` are
+unchanged. Each command runs in a process group of its own, and a time-out
+stops the whole group.
+
+Tests start longest first, and a worker never waits for a model while
+another test could run. The expected time of a test is its row in
+``dv/test_times.tsv``, or its time limit when the table has none. Models
+start in order of their recorded build time plus the longest test that needs
+them. Every run writes the wall and CPU time of each test and model build to
+``times.tsv`` in its build folder, and ``make test-times`` generates
+``dv/test_times.tsv`` from those of ``make ci`` with ``dv/update_times.py``.
+The table is not edited by hand.
+
+Each test runs once
+~~~~~~~~~~~~~~~~~~~
+
+Every testbench still runs under both simulators, and the coverage figures
+come from the Verilator runs. A test is no longer repeated, however:
 
 .. list-table::
    :header-rows: 1
 
-   * - Lane
-     - Phase
-     - Wall time (s)
-   * - simulations
-     - ``test-model``
-     - 37
-   * - simulations
-     - ``test-sims``
-     - 2,033
-   * - simulations
-     - ``coverage``
-     - 583
-   * - checks
-     - ``lint``
-     - 421
-   * - checks
-     - ``elab``
-     - 21
-   * - checks
-     - ``formal``
-     - 200
-   * - checks
-     - ``mutant-proofs``
-     - 228
-   * - checks
-     - ``mutants``
-     - 93
-   * - checks
-     - ``garner-fault``
-     - 13
+   * - Change
+     - Lines
+   * - The NTT top-level tests no longer run a second time under Verilator.
+       ``ntt_default_verilator``, ``ntt_layout_verilator`` and
+       ``ntt_n12l8_verilator`` remain, so the NTT testbench still runs under
+       Verilator at every build of the list.
+     - 40 lines of ``dv/ntt/top/tests.list``
+   * - A Forsterite-CRT top-level test with a twin of the same seed in
+       ``dv/coverage/tests.list`` runs only there, under Verilator with
+       coverage, with the same checks and seed.
+     - 25 simulator lines and the Verilator lines
+       ``ntt_n10_l3_signed_verilator`` and ``recon_lanes_verilator`` of
+       ``dv/top/tests.list``
 
-The check lane ends after about 17 minutes, so the simulation lane alone
-decides the time. Within ``test-sims`` the build of the Forsterite-CRT
-default top-level model takes most of the first 25 minutes, because its
-largest C++ file is compiled by one process, and ``recon_lanes_verilator``
-then runs on it for 344 s. The share of Forsterite-CRT alone was not timed.
+Four tests with a coverage twin still run under the simulator as well.
+``commit_burst_l24`` and ``load_unload_race`` print figures that are taken
+from the simulator run, and ``random_1`` and ``random_faults_1`` start from a
+random two-state design state, which only the simulator run sets. The list
+of moved tests is given at the top of ``dv/top/tests.list``.
+
+A failure of a moved test fails ``make coverage`` and with it ``make ci``,
+because the runner exits with 1 and ``check.py`` fails on a test without
+data. This was checked with a copy of ``cov_registers`` whose cycle watchdog
+was set to 300 cycles, run by ``make coverage`` from a list of its own under
+``dv/ci_times.py``: the test failed on the watchdog, the target exited with 2,
+and the phase was recorded as failed, which stops the simulation lane.
+
+Model build
+~~~~~~~~~~~
+
+Verilator registers every coverage point of a model in one start-up
+function. For the default top-level model it is 16,000 lines long
+(``Vtb_top___024root__7__Slow.cpp``, 3.2 MB), and gcc spent more than ten
+minutes on the output group that holds it at -O1. That compile was the long
+one of CI, not the 5.2 MB file of per-cycle code
+(``Vtb_top___024root__6.cpp``), which compiles in under a minute.
+``dv/run_tests.py`` therefore passes ``OPT_FAST=-O1 OPT_GLOBAL=-O1
+OPT_SLOW=-O0`` to the model's make, instead of -O1 in the C++ flags. Code
+that runs once at start-up is compiled without optimization, and the
+per-cycle code and the Verilator runtime stay at -O1. The per-cycle objects
+of the new build are identical to those of the old one. Start-up code and
+the C model, now compiled at -O1 instead of -Os, took under 0.2% of a
+profiled run of ``lmax_n12``. Verilator's options to split output files
+and functions were not tried, since neither file was split by their
+defaults.
+
+The default top-level model with coverage (``tb_top``, LOG_N_MAX 16, L_MAX 24,
+NUM_BF 8) was built with the runner's command before and after the change,
+on the same 8-core machine, at the lowest priority, with per-file compile
+times recorded. The one-job builds were given four output groups by hand
+(``--output-groups 4``), as a four-job build makes them, while a layout and
+other builds kept the load average between 12 and 16. The three-job builds
+ran one after the other, at a load average between 6 and 14.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Jobs
+     - Wall time (s)
+     - CPU time (s)
+     - Longest compile (s)
+   * - -O1 throughout
+     - 1
+     - 974
+     - 962
+     - 622, the group with the coverage registration
+   * - start-up code at -O0
+     - 1
+     - 249
+     - 246
+     - 48, ``Vtb_top___024root__6.cpp``
+   * - -O1 throughout
+     - 3
+     - 740
+     - 913
+     - 613, the group with the coverage registration
+   * - start-up code at -O0
+     - 3
+     - 198
+     - 298
+     - 94, ``Vtb_top___024root__6.cpp``
+
+Verilation itself took 34 to 44 s of each build. In ``make ci`` the build
+ran beside the simulations on all cores, so its long compile got only a
+share of one, and the model now finishes well within ``test-sims``.
