@@ -375,20 +375,6 @@ def run_one(test, build_dir, models_dir, coverage, jobs, times_path):
     return test, status, note, seconds, log_path
 
 
-def read_names(path):
-    names = {}
-    with open(os.path.join(ROOT, path)) as handle:
-        for number, line in enumerate(handle, 1):
-            text = line.strip()
-            if not text or text.startswith("#"):
-                continue
-            name, _, reason = text.partition(" ")
-            if not reason.strip():
-                raise ValueError(f"{path}:{number}: '{name}' has no reason")
-            names[name] = reason.strip()
-    return names
-
-
 def select(tests, suite, pattern):
     if suite != "all":
         suites = suite.split(",")
@@ -411,10 +397,6 @@ def main():
                         "later run with the same --models, without running its tests")
     parser.add_argument("--prebuild-suite", default="extra,coverage",
                         help="suites of --prebuild-list whose models are built")
-    parser.add_argument("--leave-out", default=None,
-                        help="file of test names with reasons, left out of this run")
-    parser.add_argument("--only", default=None,
-                        help="file of test names with reasons, the only tests of this run")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "tests"))
     parser.add_argument("--models", default=None,
@@ -428,18 +410,6 @@ def main():
     run_start = time.time()
     tests = select(read_lists((args.list or DEFAULT_LISTS) + args.add_list), args.suite,
                    args.filter)
-    for path, keep in ((args.leave_out, False), (args.only, True)):
-        if not path:
-            continue
-        named = read_names(path)
-        unknown = sorted(set(named) - {t.name for t in tests})
-        if unknown:
-            raise ValueError(f"{path} names tests that this run does not select: "
-                             + ", ".join(unknown))
-        if not keep:
-            for name, reason in named.items():
-                print(f"left out: {name} ({reason})")
-        tests = [t for t in tests if (t.name in named) == keep]
     later = []
     if args.prebuild_list:
         later = [t for t in select(read_lists(args.prebuild_list), args.prebuild_suite, None)
