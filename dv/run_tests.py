@@ -490,8 +490,7 @@ def main():
                              times_path))
 
     passed = failed = known_failed = 0
-    builders = concurrent.futures.ThreadPoolExecutor(
-        max_workers=max(1, args.jobs // build_jobs))
+    builders = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2))
     for key in sorted(models, key=lambda k: -chains[k]):
         builders.submit(build, key)
     workers = [threading.Thread(target=work, daemon=True) for _ in range(args.jobs)]
