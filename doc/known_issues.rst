@@ -55,11 +55,12 @@ Verification gaps
        minutes) for both blocks on an otherwise idle 8-core machine, against
        the aim of half an hour. The share of Forsterite-CRT alone was not
        timed.
-     - The simulation lane sets the time: ``make test-sims`` took 2,033 s
+     - The simulation lane set the time: ``make test-sims`` took 2,033 s
        and ``make coverage`` 583 s (doc/verification.rst, Run time). The
-       longest item is the build of Forsterite-CRT's default top-level
-       Verilator model with coverage, whose largest C++ file is compiled by
-       one process, followed by ``recon_lanes_verilator`` on that model.
+       longest item was the build of Forsterite-CRT's default top-level
+       Verilator model with coverage, followed by ``recon_lanes_verilator``
+       on that model. Both were changed since, and no whole run has been
+       timed after the change.
    * - The wrap of a slot generation at 2^16 and the saturation of the
        completion cycle count are not tested at the top level.
      - They take tens of millions of cycles there. The generation wrap is

@@ -833,7 +833,11 @@ start in order of their recorded build time plus the longest test that needs
 them. Every run writes the wall and CPU time of each test and model build to
 ``times.tsv`` in its build folder, and ``make test-times`` generates
 ``dv/test_times.tsv`` from those of ``make ci`` with ``dv/update_times.py``.
-The table is not edited by hand.
+The table is not edited by hand. It now holds the 250 tests of
+``test-sims`` that run under the simulator, ``cov_registers`` and the
+default top-level model, each run one at a time on a loaded machine. The
+other tests are ordered by their time limits until the table is regenerated
+after a whole run.
 
 Each test runs once
 ~~~~~~~~~~~~~~~~~~~
@@ -883,12 +887,12 @@ one of CI, not the 5.2 MB file of per-cycle code
 ``dv/run_tests.py`` therefore passes ``OPT_FAST=-O1 OPT_GLOBAL=-O1
 OPT_SLOW=-O0`` to the model's make, instead of -O1 in the C++ flags. Code
 that runs once at start-up is compiled without optimization, and the
-per-cycle code and the Verilator runtime stay at -O1. The per-cycle objects
-of the new build are identical to those of the old one. Start-up code and
+per-cycle code and the Verilator runtime stay at -O1. The three per-cycle
+objects compared between the one-job builds, ``Vtb_top___024root__6.o``
+among them, were identical byte for byte. Start-up code and
 the C model, now compiled at -O1 instead of -Os, took under 0.2% of a
-profiled run of ``lmax_n12``. Verilator's options to split output files
-and functions were not tried, since neither file was split by their
-defaults.
+profiled run of ``lmax_n12``. Verilator's options that split output files
+and functions were not tried.
 
 The default top-level model with coverage (``tb_top``, LOG_N_MAX 16, L_MAX 24,
 NUM_BF 8) was built with the runner's command before and after the change,
@@ -927,6 +931,71 @@ ran one after the other, at a load average between 6 and 14.
      - 298
      - 94, ``Vtb_top___024root__6.cpp``
 
-Verilation itself took 34 to 44 s of each build. In ``make ci`` the build
-ran beside the simulations on all cores, so its long compile got only a
-share of one, and the model now finishes well within ``test-sims``.
+Verilation itself took 34 to 44 s of each build.
+
+Small machines
+~~~~~~~~~~~~~~
+
+A run on fewer cores cannot be shorter than its CPU time divided by the
+cores, nor than its longest chain. The longest chain is the build of the
+default top-level model (298 CPU seconds at three jobs) followed by its
+longest coverage test. The 250 tests of ``test-sims`` that run under the
+simulator, the long tests included, were run one at a time on the loaded machine and took 2,193
+CPU seconds (1,110 s of wall time). The long tests took 712 CPU seconds of
+these, and the longest of them, ``utilization_n16_l24``, 88 s of wall time.
+Leaving them out of ``make ci`` would shorten a two-core run by six minutes
+at most, so no test is left out on small machines.
+
+The Verilator builds and runs and the check lane were not measured in full.
+The whole run before these changes, recorded below, bounds the CPU time of
+``test-model`` at 296 s, of ``coverage`` at 4,664 s and of the check lane at
+3,714 s, taking the wall time of each phase times the cores it could use
+(one for ``lint`` and ``elab``, three for ``formal``, eight for the rest).
+The Verilator models and runs of the NTT block in ``test-sims`` have no bound
+from that run. A two-core run therefore takes at least 21 minutes, and at
+most 93 minutes plus half the CPU time of that NTT work. The CPU time that
+``make ci`` prints decides whether it stays within the aim, and
+``taskset -c 0,1 make ci`` runs it on two cores.
+
+The last whole run before these changes, ``.ci/run`` on a clean clone of
+the tree with an empty HOME, passed in 2,659 s (44.3 minutes) on an
+otherwise idle machine with 8 cores, for both blocks, against the aim of half
+an hour. Its results were 6,442 and 338 model cross-checks, 323 unit,
+top-level and long tests, 16 formal proofs, 3 mutant proofs, 39 mutants
+killed, 3 proved and 2 waived, the Garner distance fault caught, and 100% of
+the 2,428 lines and 908 branches of the Forsterite-CRT RTL with 42 of 42
+cover points.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lane
+     - Phase
+     - Wall time (s)
+   * - simulations
+     - ``test-model``
+     - 37
+   * - simulations
+     - ``test-sims``
+     - 2,033
+   * - simulations
+     - ``coverage``
+     - 583
+   * - checks
+     - ``lint``
+     - 421
+   * - checks
+     - ``elab``
+     - 21
+   * - checks
+     - ``formal``
+     - 200
+   * - checks
+     - ``mutant-proofs``
+     - 228
+   * - checks
+     - ``mutants``
+     - 93
+   * - checks
+     - ``garner-fault``
+     - 13
