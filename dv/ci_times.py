@@ -24,6 +24,9 @@ def run(args):
 
 def report(args):
     rows = []
+    if not os.path.exists(args.record):
+        print(f"no phase times in {args.record}")
+        return 1
     with open(args.record) as handle:
         for number, line in enumerate(handle, 1):
             fields = line.rstrip("\n").split("\t")
