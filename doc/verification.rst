@@ -833,17 +833,17 @@ start in order of their recorded build time plus the longest test that needs
 them. Every run writes the wall and CPU time of each test and model build to
 ``times.tsv`` in its build folder, and ``make test-times`` generates
 ``dv/test_times.tsv`` from those of ``make ci`` with ``dv/update_times.py``.
-The table is not edited by hand. It now holds the 250 tests of
-``test-sims`` that run under the simulator, ``cov_registers`` and the
-default top-level model, each run one at a time on a loaded machine. The
-other tests are ordered by their time limits until the table is regenerated
-after a whole run.
+The table is not edited by hand. It now holds every test of ``test-sims``,
+``cov_registers``, and the models of the Verilator tests of ``test-sims`` and
+of the default top level, each run one at a time on a loaded machine. The
+other coverage tests and models are ordered by their time limits until the
+table is regenerated after a whole run.
 
 Each test runs once
 ~~~~~~~~~~~~~~~~~~~
 
 Every testbench still runs under both simulators, and the coverage figures
-come from the Verilator runs. A test is no longer repeated, however:
+come from the Verilator runs, but a test is no longer repeated.
 
 .. list-table::
    :header-rows: 1
@@ -872,7 +872,7 @@ A failure of a moved test fails ``make coverage`` and with it ``make ci``,
 because the runner exits with 1 and ``check.py`` fails on a test without
 data. This was checked with a copy of ``cov_registers`` whose cycle watchdog
 was set to 300 cycles, run by ``make coverage`` from a list of its own under
-``dv/ci_times.py``: the test failed on the watchdog, the target exited with 2,
+``dv/ci_times.py``. The test failed on the watchdog, the target exited with 2,
 and the phase was recorded as failed, which stops the simulation lane.
 
 Model build
@@ -940,22 +940,24 @@ A run on fewer cores cannot be shorter than its CPU time divided by the
 cores, nor than its longest chain. The longest chain is the build of the
 default top-level model (298 CPU seconds at three jobs) followed by its
 longest coverage test. The 250 tests of ``test-sims`` that run under the
-simulator, the long tests included, were run one at a time on the loaded machine and took 2,193
-CPU seconds (1,110 s of wall time). The long tests took 712 CPU seconds of
+simulator, the long tests included, were run one at a time on the loaded
+machine and took 2,193 CPU seconds (1,110 s of wall time). The long tests took 712 CPU seconds of
 these, and the longest of them, ``utilization_n16_l24``, 88 s of wall time.
 Leaving them out of ``make ci`` would shorten a two-core run by six minutes
 at most, so no test is left out on small machines.
 
-The Verilator builds and runs and the check lane were not measured in full.
-The whole run before these changes, recorded below, bounds the CPU time of
-``test-model`` at 296 s, of ``coverage`` at 4,664 s and of the check lane at
-3,714 s, taking the wall time of each phase times the cores it could use
-(one for ``lint`` and ``elab``, three for ``formal``, eight for the rest).
-The Verilator models and runs of the NTT block in ``test-sims`` have no bound
-from that run. A two-core run therefore takes at least 21 minutes, and at
-most 93 minutes plus half the CPU time of that NTT work. The CPU time that
-``make ci`` prints decides whether it stays within the aim, and
-``taskset -c 0,1 make ci`` runs it on two cores.
+The six Verilator tests of ``test-sims`` took 412 CPU seconds with the
+builds of their models, run the same way. The coverage tests and the check
+lane were not measured. The whole run before these changes, recorded below,
+bounds the CPU time of ``test-model`` at 296 s, of ``coverage`` at 4,664 s
+and of the check lane at 3,714 s, taking the wall time of each phase times
+the cores it could use (one for ``lint`` and ``elab``, three for ``formal``,
+eight for the rest). A two-core run therefore takes at least 24 minutes and
+at most 97 minutes, which is within 100 minutes and below the 120 minutes
+after which a CI run fails. The upper bound is loose, because the phases that
+were not measured are counted at their wall time on all cores. ``make ci``
+prints the CPU time of a run, and ``taskset -c 0,1 make ci`` runs it on two
+cores.
 
 The last whole run before these changes, ``.ci/run`` on a clean clone of
 the tree with an empty HOME, passed in 2,659 s (44.3 minutes) on an
