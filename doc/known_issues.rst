@@ -55,11 +55,12 @@ Verification gaps
        minutes) for both blocks on an otherwise idle 8-core machine, against
        the aim of half an hour. The share of Forsterite-CRT alone was not
        timed.
-     - The simulation lane sets the time: ``make test-sims`` took 2,033 s
+     - The simulation lane set the time: ``make test-sims`` took 2,033 s
        and ``make coverage`` 583 s (doc/verification.rst, Run time). The
-       longest item is the build of Forsterite-CRT's default top-level
-       Verilator model with coverage, whose largest C++ file is compiled by
-       one process, followed by ``recon_lanes_verilator`` on that model.
+       longest item was the build of Forsterite-CRT's default top-level
+       Verilator model with coverage, followed by ``recon_lanes_verilator``
+       on that model. Both were changed since, and no whole run has been
+       timed after the change.
    * - The wrap of a slot generation at 2^16 and the saturation of the
        completion cycle count are not tested at the top level.
      - They take tens of millions of cycles there. The generation wrap is
@@ -86,6 +87,17 @@ Verification gaps
        case arm) take any value in the reference.
      - That is the rule for such references. Six small units were also
        proved without this allowance on an earlier netlist.
+   * - The Forsterite-CRT top-level tests that have a coverage twin of the
+       same seed (listed at the top of ``dv/top/tests.list``) run only under
+       Verilator, in two states, so an X that reaches a checked value in
+       these tests is not seen.
+     - Each test runs once, to save CI time (doc/verification.rst, Run time).
+       Every test left in ``dv/top/tests.list``, among them the random and
+       stream tests, still runs under the simulator in four states.
+   * - The NTT top-level tests run under Verilator only within the three
+       multi-test runs of ``dv/ntt/top/tests.list``. A difference between
+       the simulators in any other test would not be seen.
+     - The per-test Verilator runs were dropped to save CI time.
    * - Mutant m34 of ``frs_ntt_core`` (reset value of ``started_bit_reg``)
        survives and is not proved equivalent, so the rows of ntt_core do not
        run in ``make mutants``.

@@ -1171,22 +1171,161 @@ Run time
 ``test-model``, then ``test-sims`` (the tests of ``make test`` and ``make
 test-long`` in one pool) and ``coverage``. The check lane, a second process,
 runs ``lint``, ``elab``, ``formal``, ``mutant-proofs``, ``mutants`` and
-``garner-fault``. ``dv/run_tests.py`` builds each Verilator model once per
-testbench, macros and parameters, on threads of its own, with line and
-branch coverage compiled in, and keeps it in ``build/models``. The tests of
-``make test``, ``make test-long`` and ``make coverage`` all run from these
-models, and a model is reused only while its build command and every source
-file under ``rtl``, ``dv`` and ``sw/include`` are unchanged. Tests start in
-the order of their wall-clock limits, longest first, and a worker never
-waits for a model while another test could run.
+``garner-fault``. The job count is the number of cores that ``nproc``
+reports, which follows ``taskset``. When both lanes are done,
+``dv/ci_times.py`` prints the wall and CPU time of every phase, the time of
+each lane and the CPU time of all phases together.
 
-``.ci/run`` on a clean clone of the final tree with an empty HOME passed in
-2,659 s (44.3 minutes) on an otherwise idle machine with 8 cores, for both
-blocks, against the aim of half an hour. Its results were 6,442 and 338
-model cross-checks, 323 unit, top-level and long tests, 16 formal proofs, 3
-mutant proofs, 39 mutants killed, 3 proved and 2 waived, the Garner distance fault
-caught, and 100% of the 2,428 lines and 908 branches of the Forsterite-CRT
-RTL with 42 of 42 cover points.
+``dv/run_tests.py`` builds each Verilator model once per testbench, macros
+and parameters, on threads of its own, with line and branch coverage
+compiled in, and keeps it in ``build/models``. ``test-sims`` also builds the
+models of ``make coverage``, so that coverage starts with its models ready.
+A model is reused only while its build command, apart from the job count,
+and every source file under ``rtl``, ``dv`` and ``sw/include`` are
+unchanged. Each command runs in a process group of its own, and a time-out
+stops the whole group.
+
+Tests start longest first, and a worker never waits for a model while
+another test could run. The expected time of a test is its row in
+``dv/test_times.tsv``, or its time limit when the table has none. Models
+start in order of their recorded build time plus the longest test that needs
+them. Every run writes the wall and CPU time of each test and model build to
+``times.tsv`` in its build folder, and ``make test-times`` generates
+``dv/test_times.tsv`` from those of ``make ci`` with ``dv/update_times.py``.
+The table is not edited by hand. It now holds every test of ``test-sims``,
+``cov_registers``, and the models of the Verilator tests of ``test-sims`` and
+of the default top level, each run one at a time on a loaded machine. The
+other coverage tests and models are ordered by their time limits until the
+table is regenerated after a whole run.
+
+Each test runs once
+~~~~~~~~~~~~~~~~~~~
+
+Every testbench still runs under both simulators, and the coverage figures
+come from the Verilator runs, but a test is no longer repeated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Lines
+   * - The NTT top-level tests no longer run a second time under Verilator.
+       ``ntt_default_verilator``, ``ntt_layout_verilator`` and
+       ``ntt_n12l8_verilator`` remain, so the NTT testbench still runs under
+       Verilator at every build of the list.
+     - 40 lines of ``dv/ntt/top/tests.list``
+   * - A Forsterite-CRT top-level test with a twin of the same seed in
+       ``dv/coverage/tests.list`` runs only there, under Verilator with
+       coverage, with the same checks and seed.
+     - 25 simulator lines and the Verilator lines
+       ``ntt_n10_l3_signed_verilator`` and ``recon_lanes_verilator`` of
+       ``dv/top/tests.list``
+
+Four tests with a coverage twin still run under the simulator as well.
+``commit_burst_l24`` and ``load_unload_race`` print figures that are taken
+from the simulator run, and ``random_1`` and ``random_faults_1`` start from a
+random two-state design state, which only the simulator run sets. The list
+of moved tests is given at the top of ``dv/top/tests.list``.
+
+A failure of a moved test fails ``make coverage`` and with it ``make ci``,
+because the runner exits with 1 and ``check.py`` fails on a test without
+data. This was checked with a copy of ``cov_registers`` whose cycle watchdog
+was set to 300 cycles, run by ``make coverage`` from a list of its own under
+``dv/ci_times.py``. The test failed on the watchdog, the target exited with 2,
+and the phase was recorded as failed, which stops the simulation lane.
+
+Model build
+~~~~~~~~~~~
+
+Verilator registers every coverage point of a model in one start-up
+function. For the default top-level model it is 16,000 lines long
+(``Vtb_top___024root__7__Slow.cpp``, 3.2 MB), and gcc spent more than ten
+minutes on the output group that holds it at -O1. That compile was the long
+one of CI, not the 5.2 MB file of per-cycle code
+(``Vtb_top___024root__6.cpp``), which compiles in under a minute.
+``dv/run_tests.py`` therefore passes ``OPT_FAST=-O1 OPT_GLOBAL=-O1
+OPT_SLOW=-O0`` to the model's make, instead of -O1 in the C++ flags. Code
+that runs once at start-up is compiled without optimization, and the
+per-cycle code and the Verilator runtime stay at -O1. The three per-cycle
+objects compared between the one-job builds, ``Vtb_top___024root__6.o``
+among them, were identical byte for byte. Start-up code and
+the C model, now compiled at -O1 instead of -Os, took under 0.2% of a
+profiled run of ``lmax_n12``. Verilator's options that split output files
+and functions were not tried.
+
+The default top-level model with coverage (``tb_top``, LOG_N_MAX 16, L_MAX 24,
+NUM_BF 8) was built with the runner's command before and after the change,
+on the same 8-core machine, at the lowest priority, with per-file compile
+times recorded. The one-job builds were given four output groups by hand
+(``--output-groups 4``), as a four-job build makes them, while a layout and
+other builds kept the load average between 12 and 16. The three-job builds
+ran one after the other, at a load average between 6 and 14.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Jobs
+     - Wall time (s)
+     - CPU time (s)
+     - Longest compile (s)
+   * - -O1 throughout
+     - 1
+     - 974
+     - 962
+     - 622, the group with the coverage registration
+   * - start-up code at -O0
+     - 1
+     - 249
+     - 246
+     - 48, ``Vtb_top___024root__6.cpp``
+   * - -O1 throughout
+     - 3
+     - 740
+     - 913
+     - 613, the group with the coverage registration
+   * - start-up code at -O0
+     - 3
+     - 198
+     - 298
+     - 94, ``Vtb_top___024root__6.cpp``
+
+Verilation itself took 34 to 44 s of each build.
+
+Small machines
+~~~~~~~~~~~~~~
+
+A run on fewer cores cannot be shorter than its CPU time divided by the
+cores, nor than its longest chain. The longest chain is the build of the
+default top-level model (298 CPU seconds at three jobs) followed by its
+longest coverage test. The 250 tests of ``test-sims`` that run under the
+simulator, the long tests included, were run one at a time on the loaded
+machine and took 2,193 CPU seconds (1,110 s of wall time). The long tests took 712 CPU seconds of
+these, and the longest of them, ``utilization_n16_l24``, 88 s of wall time.
+Leaving them out of ``make ci`` would shorten a two-core run by six minutes
+at most, so no test is left out on small machines.
+
+The six Verilator tests of ``test-sims`` took 412 CPU seconds with the
+builds of their models, run the same way. The coverage tests and the check
+lane were not measured. The whole run before these changes, recorded below,
+bounds the CPU time of ``test-model`` at 296 s, of ``coverage`` at 4,664 s
+and of the check lane at 3,714 s, taking the wall time of each phase times
+the cores it could use (one for ``lint`` and ``elab``, three for ``formal``,
+eight for the rest). A two-core run therefore takes at least 24 minutes and
+at most 97 minutes, which is within 100 minutes and below the 120 minutes
+after which a CI run fails. The upper bound is loose, because the phases that
+were not measured are counted at their wall time on all cores. ``make ci``
+prints the CPU time of a run, and ``taskset -c 0,1 make ci`` runs it on two
+cores.
+
+The last whole run before these changes, ``.ci/run`` on a clean clone of
+the tree with an empty HOME, passed in 2,659 s (44.3 minutes) on an
+otherwise idle machine with 8 cores, for both blocks, against the aim of half
+an hour. Its results were 6,442 and 338 model cross-checks, 323 unit,
+top-level and long tests, 16 formal proofs, 3 mutant proofs, 39 mutants
+killed, 3 proved and 2 waived, the Garner distance fault caught, and 100% of
+the 2,428 lines and 908 branches of the Forsterite-CRT RTL with 42 of 42
+cover points.
 
 .. list-table::
    :header-rows: 1
@@ -1221,9 +1360,3 @@ RTL with 42 of 42 cover points.
    * - checks
      - ``garner-fault``
      - 13
-
-The check lane ends after about 17 minutes, so the simulation lane alone
-decides the time. Within ``test-sims`` the build of the Forsterite-CRT
-default top-level model takes most of the first 25 minutes, because its
-largest C++ file is compiled by one process, and ``recon_lanes_verilator``
-then runs on it for 344 s. The share of Forsterite-CRT alone was not timed.
