@@ -92,11 +92,6 @@ Verification gaps
      - The bit is read only while the region is busy, and the load start
        that makes it busy clears the bit, so no test can kill it. The proof
        at ``frs_ntt_core`` did not finish in the time available.
-   * - Mutant m49 of ``frs_ntt_dma_rd`` survives, so the rows of ntt_dma do not
-       run in ``make mutants``.
-     - A beat taken under ``stop`` enters the first stage and is dropped at
-       the second, which delays ``rd_idle`` by one cycle. No unit test checks
-       the cycle in which ``rd_idle`` rises after a stop.
 
 Design weaknesses
 -----------------

@@ -770,9 +770,9 @@ the block, after the last change to its unit's files.
      - yes
    * - ntt_dma
      - 7
-     - 6
-     - m49
-     - no, m49 survives
+     - 7
+     - none
+     - yes
    * - ntt_setup
      - 5
      - 5
@@ -789,9 +789,11 @@ the block, after the last change to its unit's files.
      - none
      - yes
 
-Two survivors were killed once a check was added for them: m56 of the core
-by ``core_overlap``, a cycles-a-limb bound, and m41 of the sequencer by
-``ntt_param_checks`` on the new two-cycle stop check of ``frs_ntt_seq_chk``.
+Three survivors were killed once a check was added for them: m56 of the core
+by ``core_overlap``, a cycles-a-limb bound, m41 of the sequencer by
+``ntt_param_checks`` on the new two-cycle stop check of ``frs_ntt_seq_chk``,
+and m49 of the read engine by ``ntt_dma_rd_stop_idle``, which checks the
+cycle in which ``rd_idle`` rises under ``stop``.
 Every unit list of the block (``dv/ntt/unit/*/tests.list``) and the NTT
 top-level list passed unmutated on the same RTL.
 ``dv/mutants/README.rst`` describes each survivor. No NTT row is waived,
