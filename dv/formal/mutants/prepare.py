@@ -68,9 +68,11 @@ def mutant_source(row, dut):
     return text + "\n" + parent
 
 
-def state_list(dut, sources, work):
-    """Every register and memory word of DUT, by hierarchical name."""
-    script = (f"read_slang {' '.join(sources)} --top {dut}; hierarchy -top {dut}; proc; "
+def state_list(dut, sources, work, params):
+    """Every register and memory word of DUT, by hierarchical name, at the parameters that the
+    proof sets on its miter."""
+    settings = "".join(f"-G {p} " for p in params)
+    script = (f"read_slang {settings}{' '.join(sources)} --top {dut}; hierarchy -top {dut}; proc; "
               f"flatten; opt_clean; write_json {dut}.json")
     subprocess.run(["yosys", "-q", "-p", script], cwd=work, check=True)
     with open(os.path.join(work, f"{dut}.json")) as handle:
@@ -99,8 +101,59 @@ def write_state(path, items):
             handle.write("`endif\n")
 
 
+def module_ports(text):
+    """The header of the module in TEXT up to its port list's end, and its ports as
+    (direction, range, name)."""
+    start = re.search(r"^module\s+\w+", text, re.M).start()
+    end = text.index("\n);", start) + len("\n);")
+    header = text[start:end]
+    ports = re.findall(r"^\s*(input|output)\s+(?:wire\s+|reg\s+)?(\[[^\]]*\])?\s*(\w+)", header,
+                       re.M)
+    return header, ports
+
+
+def cut_source(module):
+    """A copy of MODULE with its ports kept and every output free in every cycle."""
+    with open(os.path.join(ROOT, "rtl", module + ".v")) as handle:
+        text = handle.read()
+    header, ports = module_ports(text)
+    header = re.sub(r"\b(output\s+)reg\s+", r"\1", header)
+    lines = re.findall(r"^`include.*$", text, re.M) + ["", header, ""]
+    for direction, width, name in ports:
+        if direction == "output":
+            lines.append(f"  (* anyseq *) wire {width + ' ' if width else ''}free_{name};")
+            lines.append(f"  assign {name} = free_{name};")
+    lines += ["", "endmodule", ""]
+    return "\n".join(lines)
+
+
+def cut_relations(dut, cut):
+    """Assumptions that every cut instance of DUT answers alike in both copies, and assertions
+    that it is driven alike, which makes the assumptions sound."""
+    with open(os.path.join(ROOT, "rtl", dut + ".v")) as handle:
+        text = handle.read()
+    lines = []
+    for module in cut:
+        with open(os.path.join(ROOT, "rtl", module + ".v")) as handle:
+            _, ports = module_ports(handle.read())
+        for match in re.finditer(r"^\s*" + module + r"\b[^;]*?\)\s*(u_\w+)\s*\(", text, re.M):
+            inst = match.group(1)
+            for direction, _, name in ports:
+                if direction == "output":
+                    lines.append(f"x_{inst}_{name}: assume (u_gold.{inst}.{name} == "
+                                 f"u_gate.{inst}.{name});")
+            lines.append("`ifndef OUTPUTS_ONLY")
+            for direction, _, name in ports:
+                if direction == "input":
+                    lines.append(f"k_{inst}_{name}: assert (u_gold.{inst}.{name} == "
+                                 f"u_gate.{inst}.{name});")
+            lines.append("`endif")
+    return "\n".join(lines) + "\n"
+
+
 def sby_files(path):
     entries = []
+    params = set()
     section = None
     with open(path) as handle:
         for line in handle:
@@ -110,7 +163,9 @@ def sby_files(path):
                 continue
             if section == "[files]" and text:
                 entries.append(text.split()[-1])
-    return entries
+            if section == "[script]" and "read_slang" in text:
+                params.update(re.findall(r"-G\s*(\w+=\S+)", text))
+    return entries, sorted(params)
 
 
 def main():
@@ -123,9 +178,16 @@ def main():
     os.makedirs(work, exist_ok=True)
     shutil.copy(args.sby, work)
     rows = read_rows()
-    entries = sby_files(args.sby)
+    entries, params = sby_files(args.sby)
     dut = next(e[len("state_"):-len(".svh")] for e in entries if e.startswith("state_"))
-    plain = [e for e in entries if not e.startswith(("state_", "mutant_"))]
+    plain = [e for e in entries if not e.startswith(("state_", "mutant_", "cut_"))]
+    cut = [e[len("cut_"):-len(".v")] for e in entries if re.fullmatch(r"cut_\w+\.v", e)]
+    for module in cut:
+        with open(os.path.join(work, f"cut_{module}.v"), "w") as handle:
+            handle.write(cut_source(module))
+    if cut:
+        with open(os.path.join(work, f"cut_{dut}.svh"), "w") as handle:
+            handle.write(cut_relations(dut, cut))
     for entry in plain:
         for folder in (os.path.dirname(os.path.abspath(args.sby)), os.path.join(ROOT, "rtl")):
             if os.path.exists(os.path.join(folder, entry)):
@@ -138,8 +200,8 @@ def main():
         if match:
             with open(os.path.join(work, entry), "w") as handle:
                 handle.write(mutant_source(rows[match.group(1)], dut))
-    sources = [e for e in plain if e.endswith(".v")]
-    write_state(os.path.join(work, f"state_{dut}.svh"), state_list(dut, sources, work))
+    sources = [e for e in plain if e.endswith(".v")] + [f"cut_{m}.v" for m in cut]
+    write_state(os.path.join(work, f"state_{dut}.svh"), state_list(dut, sources, work, params))
 
 
 if __name__ == "__main__":
