@@ -86,12 +86,13 @@ Verification gaps
        case arm) take any value in the reference.
      - That is the rule for such references. Six small units were also
        proved without this allowance on an earlier netlist.
-   * - Mutant m34 of ``frs_ntt_core`` (reset value of ``started_bit_reg``)
-       survives and is not proved equivalent, so the rows of ntt_core do not
-       run in ``make mutants``.
-     - The bit is read only while the region is busy, and the load start
-       that makes it busy clears the bit, so no test can kill it. The proof
-       at ``frs_ntt_core`` did not finish in the time available.
+   * - Mutant m34 of ``frs_ntt_core`` is proved equivalent only on a cut-down
+       core at LOG_N_MAX 12 and 4 lanes.
+     - The load, transform, buffer, twiddle and unload units are replaced by
+       free outputs that are assumed alike in both copies while their inputs
+       are asserted alike. The region logic that the mutant touches does not
+       depend on either parameter. A miter of the whole core did not build
+       its model in eight minutes.
 
 Design weaknesses
 -----------------

@@ -752,8 +752,8 @@ block alone, 15 of control logic and 15 of datapath. The rows of the DMA,
 setup, core and unload units run against their own unit lists and those of
 the register block, job queue and sequencer (ntt_ctrl) against the NTT
 top-level list, because these have no bench of their own. Each row was run
-with ``python3 dv/mutants/run.py --unit <unit> -j 3`` on the merged RTL of
-the block, after the last change to its unit's files.
+with ``python3 dv/mutants/run.py --unit <unit> -j 1`` after the last change
+to its unit's files, and every unit of the block is in ``make mutants``.
 
 .. list-table::
    :header-rows: 1
@@ -781,8 +781,8 @@ the block, after the last change to its unit's files.
    * - ntt_core
      - 9
      - 8
-     - m34, equivalent but not proved
-     - no, m34 is not proved
+     - m34, proved equivalent on a cut-down core
+     - yes
    * - ntt_unload
      - 2
      - 2

@@ -113,7 +113,8 @@ def module_ports(text):
 
 
 def cut_source(module):
-    """A copy of MODULE with its ports kept and every output free in every cycle."""
+    """A copy of MODULE with its ports kept and every output free in every cycle. Its inputs are
+    kept, so that the registers which only feed them stay in the register list."""
     with open(os.path.join(ROOT, "rtl", module + ".v")) as handle:
         text = handle.read()
     header, ports = module_ports(text)
@@ -123,6 +124,9 @@ def cut_source(module):
         if direction == "output":
             lines.append(f"  (* anyseq *) wire {width + ' ' if width else ''}free_{name};")
             lines.append(f"  assign {name} = free_{name};")
+        else:
+            lines.append(f"  (* keep *) wire {width + ' ' if width else ''}kept_{name};")
+            lines.append(f"  assign kept_{name} = {name};")
     lines += ["", "endmodule", ""]
     return "\n".join(lines)
 
