@@ -163,7 +163,9 @@ Sequencer and setup:
    * - setup_idle
      - in
      - 1
-     - setup holds no state of a job (no read outstanding, no table build)
+     - no parameter read outstanding and no table build running. Up to
+       12 cycles of multiplier results of a stopped job can still land,
+       and are never read (Setup, Stop)
    * - stop
      - out
      - 1

@@ -1111,8 +1111,8 @@ block alone, 15 of control logic and 15 of datapath. The rows of the DMA,
 setup, core and unload units run against their own unit lists and those of
 the register block, job queue and sequencer (ntt_ctrl) against the NTT
 top-level list, because these have no bench of their own. Each row was run
-with ``python3 dv/mutants/run.py --unit <unit> -j 3`` on the merged RTL of
-the block, after the last change to its unit's files.
+with ``python3 dv/mutants/run.py --unit <unit> -j 1`` after the last change
+to its unit's files, and every unit of the block is in ``make mutants``.
 
 .. list-table::
    :header-rows: 1
@@ -1129,9 +1129,9 @@ the block, after the last change to its unit's files.
      - yes
    * - ntt_dma
      - 7
-     - 6
-     - m49
-     - no, m49 survives
+     - 7
+     - none
+     - yes
    * - ntt_setup
      - 5
      - 5
@@ -1140,17 +1140,19 @@ the block, after the last change to its unit's files.
    * - ntt_core
      - 9
      - 8
-     - m34, equivalent but not proved
-     - no, m34 is not proved
+     - m34, proved equivalent on a cut-down core
+     - yes
    * - ntt_unload
      - 2
      - 2
      - none
      - yes
 
-Two survivors were killed once a check was added for them: m56 of the core
-by ``core_overlap``, a cycles-a-limb bound, and m41 of the sequencer by
-``ntt_param_checks`` on the new two-cycle stop check of ``frs_ntt_seq_chk``.
+Three survivors were killed once a check was added for them: m56 of the core
+by ``core_overlap``, a cycles-a-limb bound, m41 of the sequencer by
+``ntt_param_checks`` on the new two-cycle stop check of ``frs_ntt_seq_chk``,
+and m49 of the read engine by ``ntt_dma_rd_stop_idle``, which checks the
+cycle in which ``rd_idle`` rises under ``stop``.
 Every unit list of the block (``dv/ntt/unit/*/tests.list``) and the NTT
 top-level list passed unmutated on the same RTL.
 ``dv/mutants/README.rst`` describes each survivor. No NTT row is waived,
