@@ -165,7 +165,7 @@ Sequencer and setup:
      - 1
      - no parameter read outstanding and no table build running. Up to
        12 cycles of multiplier results of a stopped job can still land,
-       and are never read (Setup, Stop)
+       and are never read (frs_ntt_setup, Stop)
    * - stop
      - out
      - 1
