@@ -1,8 +1,8 @@
 # hold repair past the default buffer limit
 
-# Every input of a unit has a minimum delay of 0 against a clock tree of
-# 100 ps and more, so wide input buses need more hold buffers than the
-# flow's repair allows.
+# The flow's own repair stops at a buffer count of 20% of the cells, which
+# left hold misses on the wide input buses of frs_dma_wr. The whole top has
+# passed with this repeat in place, and it is kept.
 repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 100 -verbose
 detailed_placement
 check_placement -verbose

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Print the layout figures of each unit, or of the whole top, and fail on any miss."""
+"""Print the layout figures of the whole top and fail on any miss."""
 
 import argparse
 import json
@@ -144,11 +144,11 @@ def kept_units(path, top, parts):
         raise ReportError(f"parts not kept in {path}: {', '.join(lost)}")
 
 
-def unit_figures(pnr_dir, unit, top=False, parts=()):
-    work = pnr_dir / unit
-    reports = work / "reports" / "asap7" / unit / "base"
-    logs = work / "logs" / "asap7" / unit / "base"
-    results = work / "results" / "asap7" / unit / "base"
+def top_figures(pnr_dir, top, parts):
+    work = pnr_dir / top
+    reports = work / "reports" / "asap7" / top / "base"
+    logs = work / "logs" / "asap7" / top / "base"
+    results = work / "results" / "asap7" / top / "base"
     stages = sorted(log.name.split(".")[0] for log in logs.glob("[0-9]_*.log"))
     reached = f", last stage {stages[-1]}" if stages else ""
     if not (work / "flow.status").is_file():
@@ -161,8 +161,7 @@ def unit_figures(pnr_dir, unit, top=False, parts=()):
             reached += f", {drc} router DRC violations"
         raise ReportError(f"flow ended with status {status} after {seconds} s{reached}"
                           f"{last_slack(logs)}, see {work / 'flow.log'}")
-    if top:
-        kept_units(results / "6_final.v", unit, parts)
+    kept_units(results / "6_final.v", top, parts)
     slack, nets, drawn = parse_unit_report(reports / "6_unit.rpt")
     drc = count_drc(reports / "5_route_drc.rpt")
     drc_metric = read_metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
@@ -201,10 +200,9 @@ def misses(figures):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("pnr_dir", type=Path)
-    parser.add_argument("units", nargs="+")
-    parser.add_argument("--top", action="store_true",
-                        help="the runs are of the whole top, whose routed netlist "
-                        "must keep every unit as a module")
+    parser.add_argument("--top", required=True,
+                        help="design of the run, whose routed netlist must keep every "
+                        "unit as a module")
     parser.add_argument("--parts", nargs="*", default=[],
                         help="modules below the units that the routed top must keep")
     args = parser.parse_args()
@@ -214,29 +212,27 @@ def main():
             header += [f"{corner} {check} worst", f"{corner} {check} tns"]
     header += ["nets", "unrouted", "drc", "uncounted", "drawn drc", "min", "GiB", "result"]
     print(" | ".join(header))
-    failed = 0
-    for unit in args.units:
-        try:
-            figures = unit_figures(args.pnr_dir, unit, args.top, args.parts)
-        except ReportError as error:
-            print(f"{unit} | FAIL: {error}")
-            failed += 1
-            continue
-        row = [unit, str(figures["cells"]), f"{figures['area']:.1f}",
-               f"{100 * figures['utilization']:.1f}%"]
-        for corner in CORNERS:
-            for check in CHECKS:
-                worst, total = figures["slack"][(corner, check)]
-                row += [f"{worst:.1f}", f"{total:.1f}"]
-        unit_misses = misses(figures)
-        row += [str(figures["nets"][0]), str(figures["nets"][1]), str(figures["drc"]),
-                str(figures["uncounted"]), str(figures["drawn"]),
-                f"{figures['seconds'] / 60:.1f}", f"{figures['memory']:.1f}",
-                "FAIL: " + ", ".join(unit_misses) if unit_misses else "pass"]
-        print(" | ".join(row))
-        failed += bool(unit_misses)
-    if failed:
-        sys.exit(f"{failed} of {len(args.units)} runs fail")
+
+    try:
+        figures = top_figures(args.pnr_dir, args.top, args.parts)
+    except ReportError as error:
+        print(f"{args.top} | FAIL: {error}")
+        sys.exit("1 of 1 runs fail")
+
+    row = [args.top, str(figures["cells"]), f"{figures['area']:.1f}",
+           f"{100 * figures['utilization']:.1f}%"]
+    for corner in CORNERS:
+        for check in CHECKS:
+            worst, total = figures["slack"][(corner, check)]
+            row += [f"{worst:.1f}", f"{total:.1f}"]
+    top_misses = misses(figures)
+    row += [str(figures["nets"][0]), str(figures["nets"][1]), str(figures["drc"]),
+            str(figures["uncounted"]), str(figures["drawn"]),
+            f"{figures['seconds'] / 60:.1f}", f"{figures['memory']:.1f}",
+            "FAIL: " + ", ".join(top_misses) if top_misses else "pass"]
+    print(" | ".join(row))
+    if top_misses:
+        sys.exit("1 of 1 runs fail")
 
 
 if __name__ == "__main__":
