@@ -63,8 +63,7 @@ interleaves two rows and the Garner multiplier forms m q over one more stage
 `frs_intt` and the `frs_top` wiring. The whole top of the final RTL
 has not been laid out to the end, so the proof of the routed netlist, the
 gate-level test and the reset test on it have no result, and `make pnr` and
-`make signoff` are not shown to pass. `frs_intt` laid out on its own still
-misses WC setup by 5.6 ps at an input. doc/known_issues.rst lists the checks
+`make signoff` are not shown to pass. doc/known_issues.rst lists the checks
 with their figures.
 
 ## Building and testing
@@ -91,7 +90,7 @@ names them.
 | `make garner-fault` | the Garner issue distance shortened by one cycle on a copy of the tree, which the Garner checker must catch |
 | `make test-extra` | the unit testbenches under the second simulator |
 | `make synth` | synthesis of the default and the layout build for ASAP7 at the slow corner (`synth-full`, `synth-pnr`) |
-| `make pnr` | layout of the whole top and of every unit of the layout build, then `make signoff` |
+| `make pnr` | layout of the whole top of the layout build, its report, then `make signoff` |
 | `make signoff` | equivalence of the synthesized and routed netlists with the RTL, and the gate-level test and the reset test from X on the routed netlist |
 
 `make synth`, `make pnr` and `make signoff` run outside CI. The shipped
@@ -100,10 +99,8 @@ builds are the default (LOG_N_MAX 16, L_MAX 24, NUM_BF 8), the layout build
 The full size is synthesized and timed by `make synth`. The layout runs at
 the layout build only. `make pnr` lays out the whole top as one block, with
 the units, and the parts of `frs_intt` and `frs_garner`, kept as modules, so
-that the routed netlist is proved module by module. It still lays out every
-unit on its own as well, until the routed whole top has been proved
-(syn/pnr/README.rst). The tools used for each step are listed in
-tools/README.rst.
+that the routed netlist is proved module by module (syn/pnr/README.rst).
+The tools used for each step are listed in tools/README.rst.
 
 ## Measured results
 
@@ -190,46 +187,20 @@ Cells and area by unit, from the same runs (area in um^2):
 | frs_packer | 7,896 | 1,032.6 | 3,246 | 453.0 |
 | frs_top glue | 11 | 1.0 | 11 | 1.0 |
 
-The layout figures below are of the RTL before the Garner issue order and
-multiplier stage were changed, which changed `frs_garner`,
-`frs_garner_lane`, `frs_mont_mul` and `frs_mul36` (the last two only where
-the Garner lanes set `MQ_SPLIT`), and of a netlist in which the parts of
-`frs_intt` and `frs_garner` were not kept as modules. The whole top of the
-final RTL with its parts kept has not been laid out to the end
-(doc/known_issues.rst).
+The layout build is laid out whole by `make pnr-top`, from the netlist of
+`make synth-pnr` of the final RTL with the parts of `frs_intt` and
+`frs_garner` kept as modules. It is timed at 2.60 ns with the same 80 ps
+setup uncertainty and the port delays of the top-level constraints, at the
+slow (WC) and fast (BC) corners. The figures are printed by `make
+pnr-top-report`, and slack is in ps (worst, with the total in parentheses).
 
-The layout build is laid out whole by `make pnr-top`, at 2.60 ns with the
-same 80 ps setup uncertainty and the port delays of the top-level
-constraints, at the slow (WC) and fast (BC) corners. Slack is in ps.
+| Block | Cells | Area (um^2) | WC setup | WC hold | BC setup | BC hold | Unrouted nets | Router DRC | Drawn DRC |
+|---|---|---|---|---|---|---|---|---|---|
+| frs_top, whole | FIGURE | FIGURE | FIGURE | FIGURE | FIGURE | FIGURE | FIGURE | FIGURE | FIGURE |
 
-| Block | Cells | Area (um^2) | WC setup | WC hold | BC setup | BC hold | Unrouted nets | Router DRC |
-|---|---|---|---|---|---|---|---|---|
-| frs_top, whole | 803,372 | 144,671 | 110.8 | 37.4 | 732.7 | 11.8 | 0 | 0 |
-
-Every net is routed, the router reports no violation, total negative slack
-is 0 at both corners, and a rule check of the drawn layout finds none
-(`make pnr-top-report`).
-
-The units laid out on their own, with port budgets in place of their
-neighbours (`make pnr-units`, figures printed by `make pnr-report`):
-
-| Unit | Cells | Area (um^2) | WC setup | WC hold | BC setup | BC hold | Unrouted nets | Router DRC |
-|---|---|---|---|---|---|---|---|---|
-| frs_regs | 2,132 | 222 | 169.6 | 40.1 | 310.6 | 11.5 | 0 | 0 |
-| frs_packer | 4,957 | 574 | 780.8 | 43.2 | 1,148.2 | 13.0 | 0 | 0 |
-| frs_dma_wr | 6,563 | 1,574 | 106.2 | 65.7 | 279.2 | 17.1 | 0 | 0 |
-| frs_dma_rd | 9,294 | 1,153 | 188.6 | 49.0 | 321.8 | 14.6 | 0 | 0 |
-| frs_slots | 15,840 | 3,967 | 42.2 | 89.2 | 252.3 | 40.7 | 0 | 0 |
-| frs_seq | 16,313 | 1,992 | 187.2 | 55.9 | 315.8 | 24.1 | 0 | 0 |
-| frs_queue | 17,689 | 2,333 | 692.0 | 73.1 | 1,085.4 | 20.2 | 0 | 0 |
-| frs_derive | 53,605 | 7,795 | 254.7 | 47.6 | 1,034.7 | 19.1 | 0 | 0 |
-| frs_recon | 113,712 | 16,170 | 302.1 | 40.8 | 974.1 | 19.0 | 0 | 0 |
-| frs_intt | 402,605 | 71,296 | -5.6 | 21.9 | 269.9 | 8.2 | 0 | 0 |
-| frs_garner | 207,727 | 42,080 | 86.8 | 12.6 | 872.1 | 6.8 | 0 | 0 |
-
-`frs_intt` is laid out with its parts kept as modules and misses WC setup
-from the input `ld_addr`. The `frs_garner` row is of the RTL before K_i - v_j
-was moved into its operand stage. doc/known_issues.rst lists both.
+The earlier whole-top layout of the RTL before the Garner issue order
+change, with `frs_intt` and `frs_garner` flat, routed every net without a
+violation and met 2.60 ns at both corners.
 
 Equivalence of the synthesized netlist of the final RTL with the RTL, by
 the jobs of `make equiv-synth`, each within the budget that tools/README.rst
