@@ -30,13 +30,6 @@ Unmet targets and failing checks
        GLS_NETLIST=build/synth/pnr/frs_top.v``). The whole top of the RTL before the
        Garner change, with both units flat, routed and met 2.60 ns at both
        corners.
-   * - ``frs_intt`` laid out on its own, with its parts kept as modules,
-       misses setup at WC by 5.6 ps (total -9.7 ps), from the input
-       ``ld_addr`` to a write data register of the polynomial buffer.
-     - The path starts at an input with the unit port budget of 40% of the
-       period. In the whole top, where the same path has its real source,
-       every path meets. ``make pnr-report`` fails on this unit. The units are
-       still laid out on their own until the routed whole top is proved.
 
 Verification gaps
 -----------------
