@@ -5,32 +5,6 @@ This list holds the targets that are not met, the checks that do not pass
 and the weaknesses found while the block was verified. Tests that fail for a
 recorded reason are also named in ``dv/known_failures.txt``.
 
-Unmet targets and failing checks
---------------------------------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Item
-     - State
-   * - The whole top of the final RTL has not been laid out, so the proof of
-       its routed netlist (``make equiv-pnr``) and the gate-level test and
-       the reset test on it (``make gls``, ``make reset-x``) have no result,
-       and ``make pnr`` and ``make signoff`` are not shown to pass.
-     - ``make pnr-top`` was started with the parts of ``frs_intt`` and
-       ``frs_garner`` kept as modules, once on the RTL before the Garner
-       issue order change and once on the final RTL, on an 8-core machine
-       with a load of up to 65. The first run was stopped in clock tree
-       synthesis after 47 minutes so that the final RTL could be laid out,
-       and the second in floorplanning after 15 minutes, when it could no
-       longer finish in the time left. The routed proof and the gate-level
-       targets have therefore never run on a routed netlist with the parts
-       kept. The gate-level test and the reset test pass on the synthesized
-       netlist of the final RTL (``make gls reset-x
-       GLS_NETLIST=build/synth/pnr/frs_top.v``). The whole top of the RTL before the
-       Garner change, with both units flat, routed and met 2.60 ns at both
-       corners.
-
 Verification gaps
 -----------------
 
