@@ -1066,19 +1066,23 @@ step are:
      - max(L - 1, 3), or more while the result buffer is not free
 
 A group of 16 coefficients at L = 24 thus takes 286 cycles when recon never
-waits for digits, 17.9 cycles per coefficient. The testbench of the recon
-unit list times every step from the digit reads of recon, which read the
-carry digit of step s from row L - 1 - s in the second cycle of the step,
-and fails on a step of another length.
+waits for digits, 17.9 cycles per coefficient. ``tb_recon`` times every step
+from the digit reads of recon, which read the carry digit of step s from row
+L - 1 - s in the second cycle of the step, and fails on a step of another
+length. Every test of the recon unit list runs this check. ``recon_l6``
+times steps padded to 5 cycles, and ``recon_l12`` and ``recon_l24`` also
+time steps of more than 5 limbs, which take one cycle per limb.
 
 Recon reads a digit half for the last time when it reads the carry digit of
 the last step of group 15 of a tile, and pulses ``dig_release`` for that
 half in the next cycle. Garner clears ``dig_full`` of the half with the
 release, so it can start the next tile of that half one cycle after the
 pulse. The data of the last read leaves the RAM ``FRS_DIG_RD_LAT`` cycles
-after the read, before Garner writes the first digit of the new tile. The
-recon testbench fails when a release does not follow the last read of its
-half by exactly one cycle, and the bound checkers of both units
+after the read, before Garner writes the first digit of the new tile.
+``tb_recon`` fails when a release does not follow the last read of its half
+by exactly one cycle, or when a job ends with other than one release a
+tile. Every test of the recon unit list runs this check (``recon_l24`` and
+``recon_random``, for example), and the bound checkers of both units
 (``a_recon_reads_full``, ``a_own_reads_free`` and ``a_reads_full``) fail on
 a read of a half that the reading unit does not own, in every test that
 contains the units.
