@@ -27,6 +27,12 @@ Verification gaps
        longest item is the build of Forsterite-CRT's default top-level
        Verilator model with coverage, whose largest C++ file is compiled by
        one process, followed by ``recon_lanes_verilator`` on that model.
+   * - ``tb_recon`` times the Horner steps only where it recognizes a step
+       from the digit reads of recon, and a test passes when it timed none.
+     - A change in the read order of recon would leave the step lengths
+       unchecked without a failure. The tests print the count, which was
+       read for the current RTL (704 steps in ``recon_l6``, 1,408 in
+       ``recon_l24``, none in ``recon_l1``, where L = 1 has a single step).
    * - The wrap of a slot generation at 2^16 and the saturation of the
        completion cycle count are not tested at the top level.
      - They take tens of millions of cycles there. The generation wrap is
