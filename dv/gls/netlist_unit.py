@@ -94,6 +94,116 @@ def pick(base, signature, candidates, modules, what):
     return fits[0]
 
 
+TOKEN_RE = re.compile(r"\\\S+|[A-Za-z_][\w$]*(?:\[\d+\])?|'[bhd]\w+|\d+'[bhd]\w+|[{}(),.;:\[\]]")
+
+
+def body(lines):
+    """The statements of a module, without its header and declarations."""
+    start = 0
+    while start < len(lines) and ";" not in lines[start]:
+        start += 1
+    return [line for line in lines[start + 1:]
+            if not PORT_RE.match(line) and not re.match(r"^\s*wire\b", line)]
+
+
+def token_counts(lines):
+    counts = {}
+    for line in lines:
+        for token in TOKEN_RE.findall(line):
+            counts[token] = counts.get(token, 0) + 1
+    return counts
+
+
+def port_bits(lines):
+    """Output ports as lists of bit names, most significant first."""
+    found = []
+    for line in lines:
+        match = PORT_RE.match(line)
+        if not match or match.group(1) != "output":
+            continue
+        _, high, low, names = match.groups()
+        for port in (p.strip() for p in names.split(",")):
+            if not port:
+                continue
+            if high is None:
+                found.append((port, [port]))
+            else:
+                step = -1 if int(high) >= int(low) else 1
+                found.append((port, [f"{port}[{i}]" for i in range(int(high), int(low) + step, step)]))
+    return found
+
+
+def connections(text, port):
+    """Bit nets connected to .port(...) of one instance, most significant first."""
+    start = text.find("." + port + "(")
+    if start < 0:
+        return None
+    depth = 0
+    i = start + len(port) + 1
+    begin = i + 1
+    while i < len(text):
+        if text[i] == "(":
+            depth += 1
+        elif text[i] == ")":
+            depth -= 1
+            if depth == 0:
+                break
+        i += 1
+    inner = text[begin:i].strip().strip("{}")
+    return [item.strip() for item in inner.split(",")] if inner else []
+
+
+def unread_outputs(top, modules):
+    """Output bits of top that have no driver in it and that no instance reads.
+
+    A bit is unread at an instance when its net is left unconnected there or is
+    named nowhere else in the parent. An undriven bit that some instance reads
+    is an error."""
+    counts = token_counts(body(modules[top]))
+    undriven = []
+    for port, bits in port_bits(modules[top]):
+        for bit in bits:
+            if counts.get(bit, 0) == 0 and counts.get(port, 0) == 0:
+                undriven.append((port, bits.index(bit), bit))
+    if not undriven:
+        return []
+    instance_re = re.compile(r"^\s*" + re.escape(top) + r"\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(")
+    found = 0
+    for name, lines in modules.items():
+        parent_counts = None
+        for index, line in enumerate(lines):
+            match = instance_re.match(line)
+            if not match:
+                continue
+            found += 1
+            text = ""
+            for rest in lines[index:]:
+                text += rest
+                if rest.rstrip().endswith(");"):
+                    break
+            if parent_counts is None:
+                parent_counts = token_counts(body(lines))
+                parent_ports = {port for port, _ in port_bits(lines)} | {
+                    m.group(4).strip() for m in map(PORT_RE.match, lines) if m}
+            for port, position, bit in undriven:
+                nets = connections(text, port)
+                if nets is None or not nets:
+                    continue
+                width = len(dict(port_bits(modules[top]))[port])
+                if len(nets) == 1 and width > 1:
+                    raise ValueError(f"{name}/{match.group(1)}: {port} is connected as a whole bus")
+                net = nets[position]
+                if net.startswith("_NC"):
+                    continue
+                base = net.split("[")[0]
+                if parent_counts.get(net, 0) > 1 or base in parent_ports or \
+                        (base != net and parent_counts.get(base, 0) > 0):
+                    raise ValueError(f"{bit} of {top} has no driver but {name}/{match.group(1)} reads it")
+    if found == 0:
+        return []
+    return [bit for _, _, bit in undriven]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("netlist")
@@ -105,6 +215,8 @@ def main():
                         help="module left out with what is below it, and its variants (M$1, M__hash)")
     parser.add_argument("--boxes", help="box file of the reference: stopped variants take the name of "
                                         "the box with their ports")
+    parser.add_argument("--unread", help="file for the output bits of the top that have no driver "
+                                         "and that no instance reads")
     parser.add_argument("-o", "--output", required=True)
     args = parser.parse_args()
 
@@ -127,6 +239,16 @@ def main():
     if top not in modules:
         print(f"error: {args.netlist} has no module {top}", file=sys.stderr)
         return 1
+
+    if args.unread:
+        try:
+            unread = unread_outputs(top, modules)
+        except ValueError as error:
+            print(f"error: {error}", file=sys.stderr)
+            return 1
+        with open(args.unread, "w") as out:
+            out.writelines(bit + "\n" for bit in unread)
+        print(f"{top}: {len(unread)} output bits without a driver that no instance reads")
 
     stops = {m for m in order if any(family(m, stop) for stop in args.stop)}
     keep = reachable(top, modules, stops)
