@@ -85,10 +85,24 @@ if [ ${#blackboxes[@]} -gt 0 ]; then
   split_args+=(--boxes "$work/in/ref.v.boxes")
 fi
 if ! python3 "$root/dv/gls/netlist_unit.py" "$netlist" "${split_args[@]}" \
-     -o "$work/in/net.v" > "$work/split.log" 2>&1; then
-  fail "unit not found in the netlist, see $work/split.log"
+     --unread "$work/in/unread.txt" -o "$work/in/net.v" > "$work/split.log" 2>&1; then
+  fail "unit not found in the netlist, or an undriven output is read, see $work/split.log"
 fi
 [ -z "$within" ] || netlist_top=$unit
+
+# Output bits that lost their driver in layout because no instance reads them
+# are held at 0 by one wrapper around both designs, and left out of the proof.
+unread=$(grep -c . "$work/in/unread.txt")
+golden_top=$unit
+if [ "$unread" -gt 0 ]; then
+  [ "$netlist_top" = "$unit" ] || fail "unread outputs of $netlist_top, which is not named $unit"
+  python3 "$root/dv/gls/unread_wrapper.py" --ref "$work/in/ref.v" --top "$unit" \
+    --unread "$work/in/unread.txt" -o "$work/in/ctx.v" >> "$work/split.log" 2>&1 \
+    || fail "no wrapper for the unread outputs, see $work/split.log"
+  golden_top=${unit}__ctx
+  netlist_top=${unit}__ctx
+  label="$label, $unread unread output bits held at 0"
+fi
 
 # an x of the RTL (reads past the end of an array) may take any value
 golden_x=free
@@ -115,10 +129,15 @@ if [ -n "$hints" ]; then
   hint_line="hints: ['in/st']"
 fi
 
-sed -e "s|@GOLDEN_TOP@|$unit|" -e "s|@NETLIST_TOP@|$netlist_top|" -e "s|@LIBERTY@|$lib_list|" \
+sed -e "s|@GOLDEN_TOP@|$golden_top|" -e "s|@NETLIST_TOP@|$netlist_top|" -e "s|@LIBERTY@|$lib_list|" \
     -e "s|@GOLDEN_X@|$golden_x|" -e "s|@CLOCK@|$clock_line|" -e "s|@RESET@|$reset_line|" -e "s|@HINTS@|$hint_line|" \
     -e "s|@BUDGET@|$budget|" -e "s|@THREADS@|$threads|" \
     "$root/tools/equiv_job.yaml.in" > "$work/job.yaml"
+if [ "$unread" -gt 0 ]; then
+  sed -i -e "s|'in/ref.v', 'in/ref.v.boxes'|'in/ref.v', 'in/ctx.v', 'in/ref.v.boxes'|" \
+         -e "s|'in/net.v', 'in/ref.v.boxes'|'in/net.v', 'in/ctx.v', 'in/ref.v.boxes'|" "$work/job.yaml"
+  [ "$(grep -c "in/ctx.v" "$work/job.yaml")" = 2 ] || fail "wrapper not named in the job"
+fi
 
 cd "$work"
 start=$(date +%s)
