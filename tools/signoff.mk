@@ -180,6 +180,12 @@ define equiv_summary
 	if [ $$status -ne 0 ]; then echo "equivalence: FAILED"; exit 1; fi; echo "equivalence: all proved"
 endef
 
+# Units that the proof of the top keeps open, with their parts as black boxes.
+# In the routed netlist the bits of tw_col that frs_dma_rd ties to 0 lost their
+# buffers, so frs_garner's inputs for them have no driver there. They are read
+# by no gate of frs_garner, but a box input is compared all the same.
+EQUIV_TOP_OPEN_frs_top := frs_dma_rd frs_garner
+
 EQUIV_PARTS := $(foreach u,$(SIGNOFF_UNITS),$(call unit_parts,$(u)))
 SYNTH_JOBS := $(addprefix synth/,$(SIGNOFF_UNITS) $(EQUIV_PARTS) frs_top)
 PNR_JOBS := $(addprefix pnr/,$(SIGNOFF_UNITS) $(EQUIV_PARTS) frs_top)
@@ -199,7 +205,8 @@ $(foreach u,$(or $(4),$(SIGNOFF_UNITS)),$(foreach p,$(EQUIV_PARTS_$(u)),$(eval e
   $$(call equiv_job,$(1)/$(u).$(p),$(2),$$(call part_args,$(u),$(p))))))
 $(eval equiv-$(1)/$(or $(5),frs_top): $(3) ; \
   $$(call equiv_job,$(1)/$(or $(5),frs_top),$(2),--unit $(or $(5),frs_top) $$(call unit_g,$(or $(5),frs_top)) \
-  $$(addprefix --blackbox ,$(or $(4),$$(SIGNOFF_UNITS)))))
+  $$(addprefix --blackbox ,$$(filter-out $$(EQUIV_TOP_OPEN_$(or $(5),frs_top)),$(or $(4),$$(SIGNOFF_UNITS)))) \
+  $$(foreach u,$$(EQUIV_TOP_OPEN_$(or $(5),frs_top)),$$(call unit_boxes,$$(u)))))
 endef
 
 $(call equiv_netlist_rules,synth,$(SYNTH_PNR_NETLIST),$(SYNTH_PNR_NETLIST))
