@@ -154,11 +154,17 @@ not done or are weak.
    * - The block has not been laid out, and no check has run on a routed
        netlist.
      - ``make pnr-ntt`` and ``make signoff-ntt`` are in place for the layout
-       build (LOG_N_MAX 13, NUM_LANES 4). Of the sign-off, only the
-       gate-level test and the reset test from X have run, on the
-       synthesized netlist of ``make synth-ntt-pnr`` (``make gls-ntt`` and
-       ``make reset-x-ntt`` with ``GLS_NTT_NETLIST`` set to it), and both
-       passed. The equivalence jobs have not run on either netlist.
+       build (LOG_N_MAX 13, NUM_LANES 4). Only the synthesized netlist of
+       ``make synth-ntt-pnr`` has been checked: every job of ``make
+       equiv-ntt-synth`` was proved, and ``make gls-ntt`` and ``make
+       reset-x-ntt`` passed with ``GLS_NTT_NETLIST`` set to it. ``make
+       equiv-ntt-pnr`` and the gate-level runs of the routed netlist wait
+       for the layout.
+   * - The gate-level test of the NTT block (``make gls-ntt``) runs only
+       jobs that complete OK, with two limbs each.
+     - Error, abort and queue-full paths are left to the equivalence proofs
+       at gate level. The bound checkers do not run on a netlist, and the
+       cells are simulated without delays.
    * - Line and branch coverage of the block's RTL is not measured, and the
        block has no SymbiYosys proofs.
      - Its ordering rules are checked by bound assertions in every simulation
