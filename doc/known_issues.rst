@@ -126,14 +126,11 @@ not done or are weak.
 
    * - Item
      - State
-   * - The block has not been laid out, and no check has run on a routed
-       netlist.
-     - ``make pnr-ntt`` and ``make signoff-ntt`` are in place for the layout
-       build (LOG_N_MAX 13, NUM_LANES 4). Of the sign-off, only the
-       gate-level test and the reset test from X have run, on the
-       synthesized netlist of ``make synth-ntt-pnr`` (``make gls-ntt`` and
-       ``make reset-x-ntt`` with ``GLS_NTT_NETLIST`` set to it), and both
-       passed. The equivalence jobs have not run on either netlist.
+   * - The gate-level test of the NTT block (``make gls-ntt``) runs only
+       jobs that complete OK, with two limbs each.
+     - Error, abort and queue-full paths are left to the equivalence proofs
+       at gate level. The bound checkers do not run on a netlist, and the
+       cells are simulated without delays.
    * - The block has no SymbiYosys proofs.
      - Its ordering rules are checked by bound assertions in every simulation
        only.
@@ -183,8 +180,9 @@ not done or are weak.
        monitor, which checks every write address against the running job's
        areas. ``random_stream`` keeps its earlier limits.
    * - The long list runs under the simulator only.
-     - Every test of the main list also runs under Verilator. The long
-       tests were left to the simulator to keep ``make ci`` short.
+     - The main list runs under Verilator in its three multi-test runs,
+       and the coverage runs of ``make coverage`` run under Verilator too.
+       The long tests were left to the simulator to keep ``make ci`` short.
    * - The setup unit has no stop drain counter. It relies on the sequencer
        keeping ``setup_start`` low for 9 cycles after a stop that found setup
        busy (``a_start_after_stop``), and no test comes close to that spacing.
