@@ -57,7 +57,15 @@ module frs_ntt_core_chk #(
     input                       ul_ready,
     input                       ul_first,
     input                       ul_last,
-    input [               60:0] ul_fields
+    input [               60:0] ul_fields,
+    input                       bat_pass,
+    input [`FRS_NTT_LIMB_W-1:0] bat_limb,
+    input [`FRS_NTT_PHASE_W-1:0] rd_cmd_phase,
+    input [`FRS_NTT_LIMB_W-1:0] rd_cmd_limb,
+    input                       wr_valid,
+    input [`FRS_NTT_PHASE_W-1:0] wr_phase,
+    input [`FRS_NTT_LIMB_W-1:0] wr_limb,
+    input [`FRS_NTT_LOGN_W-1:0] head_len_log
 );
 
   localparam DEPTH = 1 << (WORD_W - 1);
@@ -328,6 +336,72 @@ module frs_ntt_core_chk #(
     (bat_valid && bat_ready) |=> !core_idle)
   else $error("%m: core_idle high after a batch command");
 
+  // segments read into each region and returned since its load started, against its batch size
+  int seg_issued[4];
+  int seg_returned[4];
+  int seg_size[4];
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < 4; r++) begin
+      if (!rst_n || stop) begin
+        seg_issued[r]   <= 0;
+        seg_returned[r] <= 0;
+      end else if (load_start && ld_ptr == r) begin
+        seg_issued[r]   <= 0;
+        seg_returned[r] <= 0;
+        seg_size[r]     <= 1 << head_len_log;
+      end else begin
+        seg_issued[r] <= seg_issued[r] + int'(rd_cmd_valid && rd_cmd_ready && rd_cmd_region == r);
+        seg_returned[r] <= seg_returned[r] + int'(ld_valid && int'(ld_beat) == BEATS - 1 &&
+                                                  ld_region == r);
+      end
+    end
+  end
+
+  a_cmd_room :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    rd_cmd_valid |-> seg_issued[rd_cmd_region] < seg_size[rd_cmd_region])
+  else $error("%m: read into region %0d past its %0d rows", rd_cmd_region, seg_size[rd_cmd_region]);
+
+  // promises of the read engine and the transform that the formal region proof assumes
+  a_ld_requested :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    ld_valid |-> seg_returned[ld_region] < seg_issued[ld_region])
+  else $error("%m: segment returned into region %0d that was not read", ld_region);
+
+  a_xf_done :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    xf_done |-> state[xf_done_region] == XFORMING)
+  else $error("%m: transform done in region %0d, state %s", xf_done_region,
+              state[xf_done_region].name());
+
+  // pass-1 writes and pass-2 reads of a limb only for batches of that pass and limb taken since
+  // core_idle was last high, which the formal barrier proof assumes of the core
+  logic [`FRS_NTT_L_MAX-1:0] held[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held[0] <= '0;
+      held[1] <= '0;
+    end else begin
+      if (core_idle) begin
+        held[0] <= '0;
+        held[1] <= '0;
+      end
+      if (bat_valid && bat_ready) held[bat_pass][bat_limb] <= 1'b1;
+    end
+  end
+
+  a_wr_batch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_valid && wr_phase == `FRS_NTT_PH_PASS1 |-> held[0][wr_limb])
+  else $error("%m: pass-1 write of limb %0d with no such batch held", wr_limb);
+
+  a_rd_batch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_cmd_valid && rd_cmd_phase == `FRS_NTT_PH_PASS2 |-> held[1][rd_cmd_limb])
+  else $error("%m: pass-2 read of limb %0d with no such batch held", rd_cmd_limb);
+
   a_stop_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) stop |=> !rd_cmd_valid && !tw_req_valid)
   else $error("%m: request issued under stop");
@@ -392,5 +466,13 @@ bind frs_ntt_core frs_ntt_core_chk #(
     .ul_last(out_head[DATA_W+1]),
     .ul_fields({
       ul_inverse_reg, ul_pass_reg, ul_log_n_reg, ul_limb_reg, ul_index_reg, ul_wr_base_reg
-    })
+    }),
+    .bat_pass(bat_pass),
+    .bat_limb(bat_limb),
+    .rd_cmd_phase(rd_cmd_phase),
+    .rd_cmd_limb(rd_cmd_limb),
+    .wr_valid(wr_valid),
+    .wr_phase(wr_phase),
+    .wr_limb(wr_limb),
+    .head_len_log(head_len_log)
 );

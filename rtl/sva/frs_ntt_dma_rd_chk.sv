@@ -55,6 +55,9 @@ module frs_ntt_dma_rd_chk #(
   // failures seen, read by the testbench
   int fails = 0;
 
+  // cycles after a stop with every beat returned and no AR presented, before rd_idle
+  localparam DRAIN = 2;
+
   localparam WORD_W = (LOG_N_MAX + 1) / 2;
   localparam SEG_BEATS = NUM_LANES / `FRS_NTT_BEAT_WORDS;
   localparam WINDOW = `FRS_NTT_RD_WINDOW;
@@ -376,6 +379,23 @@ module frs_ntt_dma_rd_chk #(
   else begin
     fails++;
     $error("dma_rd: output while stopped");
+  end
+
+  // stopped cycles in a row with nothing open on the port
+  int quiet;
+  always_ff @(posedge clk) begin
+    if (!rst_n || !stop) begin
+      quiet <= 0;
+    end else if (rd_beats == 0 && !m_axi_arvalid) begin
+      quiet <= quiet + 1;
+    end
+  end
+
+  a_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) quiet >= DRAIN |-> rd_idle)
+  else begin
+    fails++;
+    $error("dma_rd: not idle %0d cycles into a stop with every beat returned", DRAIN);
   end
 
   // idle means nothing held or in flight

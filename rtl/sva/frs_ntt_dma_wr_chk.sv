@@ -52,6 +52,10 @@ module frs_ntt_dma_wr_chk #(
   localparam SEG_BEATS = NUM_LANES / `FRS_NTT_BEAT_WORDS;
   localparam WINDOW = `FRS_NTT_WR_WINDOW;
 
+  // cycles after a stop with every burst answered and no AW presented, before wr_idle, which is
+  // the drain of the segment fifo at one entry a cycle
+  localparam DRAIN = 64 / SEG_BEATS + 1;
+
   wire  aw_fire = m_axi_awvalid && m_axi_awready;
   wire  w_fire = m_axi_wvalid && m_axi_wready;
   wire  b_fire = m_axi_bvalid && m_axi_bready;
@@ -331,6 +335,23 @@ module frs_ntt_dma_wr_chk #(
   else begin
     fails++;
     $error("dma_wr: burst issued while stopped");
+  end
+
+  // stopped cycles in a row with every burst answered
+  int quiet;
+  always_ff @(posedge clk) begin
+    if (!rst_n || !stop) begin
+      quiet <= 0;
+    end else if (wr_bursts == 0 && !m_axi_awvalid) begin
+      quiet <= quiet + 1;
+    end
+  end
+
+  a_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) quiet >= DRAIN |-> wr_idle)
+  else begin
+    fails++;
+    $error("dma_wr: not idle %0d cycles into a stop with every burst answered", DRAIN);
   end
 
   // idle means nothing held or awaiting B

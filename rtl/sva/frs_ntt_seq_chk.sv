@@ -27,7 +27,13 @@ module frs_ntt_seq_chk (
     input [`FRS_NTT_AXI_AW-1:0] bat_wr_base,
     input                       core_idle,
     input                       rd_idle,
-    input                       wr_idle
+    input                       wr_idle,
+    input                       abort_valid,
+    input [ `FRS_NTT_TAG_W-1:0] abort_tag,
+    input                       rd_err_valid,
+    input [`FRS_NTT_STATUS_W-1:0] rd_err_status,
+    input                       wr_err_valid,
+    input                       job_ended
 );
 
   localparam STATUS_W = `FRS_NTT_STATUS_W;
@@ -202,6 +208,78 @@ module frs_ntt_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n) cq_push |-> all_idle)
   else $error("%m: completion while a unit still works on the job");
 
+  // first error of the job, counted while it is live, and an abort also at its pop
+  logic check_open;
+  logic failed;
+  logic [STATUS_W-1:0] fail_status;
+  int fail_age;
+  logic [TAG_W-1:0] run_tag;
+
+  wire live = job_open && !job_ended;
+  wire abort_hit = abort_valid && ((jq_pop && abort_tag == head_tag) || (live && abort_tag == run_tag));
+  wire rd_hit = live && rd_err_valid;
+  wire wr_hit = live && wr_err_valid;
+  wire param_hit = live && check_open && setup_done && setup_fail;
+  wire fail_now = (jq_pop || !failed) && (rd_hit || wr_hit || abort_hit || param_hit);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_open <= 1'b0;
+      failed     <= 1'b0;
+      fail_age   <= 0;
+    end else begin
+      if (jq_pop) run_tag <= head_tag;
+      if (setup_start) begin
+        check_open <= 1'b1;
+      end else if (setup_done || cq_push) begin
+        check_open <= 1'b0;
+      end
+      if ((jq_pop || cq_push) && !fail_now) begin
+        failed <= 1'b0;
+      end else if (fail_now) begin
+        failed <= 1'b1;
+        if (rd_hit) fail_status <= rd_err_status;
+        else if (wr_hit) fail_status <= `FRS_NTT_ST_BUS_ERROR;
+        else if (abort_hit) fail_status <= `FRS_NTT_ST_ABORTED;
+        else fail_status <= `FRS_NTT_ST_PARAM;
+      end
+      fail_age <= (failed && !stop) ? fail_age + 1 : 0;
+    end
+  end
+
+  // a failed job drains under stop and reports its first error, any other job never stops
+  a_fail_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) cq_push |-> stop == failed)
+  else $error("%m: completion with stop %0b for a job that failed %0b", stop, failed);
+
+  a_fail_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cq_push && failed |-> push_status == fail_status)
+  else $error("%m: status %0d, expected the first error %0d", push_status, fail_status);
+
+  a_ok_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cq_push && !failed |-> push_status == `FRS_NTT_ST_OK || push_status == `FRS_NTT_ST_BAD_JOB)
+  else $error("%m: status %0d without an error", push_status);
+
+  // progress after an error, after the drain and after the end of a job
+  a_fail_to_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) failed && job_open && !stop |-> fail_age < 5)
+  else $error("%m: no stop five cycles after the first error");
+
+  a_stop_exit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stop && $past(stop) && all_idle && $past(all_idle) && !cq_full |-> cq_push)
+  else $error("%m: no completion two cycles into a drained stop");
+
+  a_ended_exit :
+  assert property (@(posedge clk) disable iff (!rst_n) job_ended && !cq_full |-> cq_push)
+  else $error("%m: ended job not completed with room in the queue");
+
+  a_stop_failed :
+  assert property (@(posedge clk) disable iff (!rst_n) stop |-> failed)
+  else $error("%m: stop without an error of the job");
+
   c_stop :
   cover property (@(posedge clk) disable iff (!rst_n) $fell(stop));
 
@@ -237,5 +315,11 @@ bind frs_ntt_seq frs_ntt_seq_chk u_seq_chk (
     .bat_wr_base  (bat_wr_base),
     .core_idle    (core_idle),
     .rd_idle      (rd_idle),
-    .wr_idle      (wr_idle)
+    .wr_idle      (wr_idle),
+    .abort_valid  (abort_valid),
+    .abort_tag    (abort_tag),
+    .rd_err_valid (rd_err_valid),
+    .rd_err_status(rd_err_status),
+    .wr_err_valid (wr_err_valid),
+    .job_ended    (state_reg == ST_DONE)
 );

@@ -30,7 +30,21 @@ module frs_ntt_top_chk #(
     input                            ld_valid,
     input [                     1:0] ld_beat,
     input                            wr_valid,
-    input [    `FRS_NTT_PHASE_W-1:0] wr_phase
+    input [    `FRS_NTT_PHASE_W-1:0] wr_phase,
+    input [     `FRS_NTT_DESC_W-1:0] jq_push_desc,
+    input [     `FRS_NTT_DESC_W-1:0] jq_head,
+    input [      `FRS_NTT_CPL_W-1:0] cq_push_entry,
+    input                            cq_pop,
+    input [      `FRS_NTT_CPL_W-1:0] cq_head,
+    input                            bat_valid,
+    input                            bat_ready,
+    input                            bat_pass,
+    input [     `FRS_NTT_LIMB_W-1:0] bat_limb,
+    input                            core_idle,
+    input [     `FRS_NTT_LIMB_W-1:0] rd_cmd_limb,
+    input                            wr_ready,
+    input [     `FRS_NTT_LIMB_W-1:0] wr_limb,
+    input                            wr_idle
 );
 
   localparam CNT_W = `FRS_NTT_QUEUE_CNT_W;
@@ -140,6 +154,59 @@ module frs_ntt_top_chk #(
       !s_axil_rvalid && !irq)
   else $error("%m: port active in reset or in the cycle it rises");
 
+  // both queues hand out their entries in the order they were pushed
+  logic [`FRS_NTT_DESC_W-1:0] jq_model[$];
+  logic [ `FRS_NTT_CPL_W-1:0] cq_model[$];
+  logic jq_bad;
+  logic cq_bad;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      jq_model.delete();
+      cq_model.delete();
+      jq_bad <= 1'b0;
+      cq_bad <= 1'b0;
+    end else begin
+      jq_bad <= jq_pop && (jq_model.size() == 0 || jq_head != jq_model[0]);
+      cq_bad <= cq_pop && (cq_model.size() == 0 || cq_head != cq_model[0]);
+      if (jq_pop && jq_model.size() > 0) void'(jq_model.pop_front());
+      if (cq_pop && cq_model.size() > 0) void'(cq_model.pop_front());
+      if (jq_push) jq_model.push_back(jq_push_desc);
+      if (cq_push) cq_model.push_back(cq_push_entry);
+    end
+  end
+
+  a_jq_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !jq_bad)
+  else $error("%m: job queue head out of order");
+
+  a_cq_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !cq_bad)
+  else $error("%m: completion queue head out of order");
+
+  // pass barrier per limb: pass-1 batches the core took since it was last idle, and pass-1
+  // beats given to the write engine since it was last idle
+  logic [`FRS_NTT_L_MAX-1:0] pass1_held;
+  logic [`FRS_NTT_L_MAX-1:0] pass1_written;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass1_held    <= '0;
+      pass1_written <= '0;
+    end else begin
+      if (core_idle) pass1_held <= '0;
+      if (bat_valid && bat_ready && !bat_pass) pass1_held[bat_limb] <= 1'b1;
+      if (wr_idle) pass1_written <= '0;
+      if (wr_valid && wr_ready && wr_phase == `FRS_NTT_PH_PASS1) pass1_written[wr_limb] <= 1'b1;
+    end
+  end
+
+  a_pass_barrier :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    rd_cmd_valid && rd_cmd_phase == `FRS_NTT_PH_PASS2 |-> !pass1_held[rd_cmd_limb]
+      && !pass1_written[rd_cmd_limb])
+  else $error("%m: pass-2 read of limb %0d while a pass-1 write of it is outstanding", rd_cmd_limb);
+
   c_next_limb :
   cover property (@(posedge clk) disable iff (!rst_n)
     wr_valid && (wr_phase == `FRS_NTT_PH_PASS1) && (pass2_mark != '0));
@@ -176,5 +243,19 @@ bind frs_ntt_top frs_ntt_top_chk #(
     .ld_valid      (ld_valid),
     .ld_beat       (ld_beat),
     .wr_valid      (wr_valid),
-    .wr_phase      (wr_phase)
+    .wr_phase      (wr_phase),
+    .jq_push_desc  (jq_push_desc),
+    .jq_head       (jq_head),
+    .cq_push_entry (cq_push_entry),
+    .cq_pop        (cq_pop),
+    .cq_head       (cq_head),
+    .bat_valid     (bat_valid),
+    .bat_ready     (bat_ready),
+    .bat_pass      (bat_pass),
+    .bat_limb      (bat_limb),
+    .core_idle     (core_idle),
+    .rd_cmd_limb   (rd_cmd_limb),
+    .wr_ready      (wr_ready),
+    .wr_limb       (wr_limb),
+    .wr_idle       (wr_idle)
 );
