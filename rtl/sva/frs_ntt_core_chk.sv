@@ -65,7 +65,8 @@ module frs_ntt_core_chk #(
     input                       wr_valid,
     input [`FRS_NTT_PHASE_W-1:0] wr_phase,
     input [`FRS_NTT_LIMB_W-1:0] wr_limb,
-    input [`FRS_NTT_LOGN_W-1:0] head_len_log
+    input [`FRS_NTT_LOGN_W-1:0] head_len_log,
+    input [`FRS_NTT_LOGN_W-1:0] bat_log_n
 );
 
   localparam DEPTH = 1 << (WORD_W - 1);
@@ -358,6 +359,11 @@ module frs_ntt_core_chk #(
     end
   end
 
+  a_bat_log_n :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bat_valid |-> bat_log_n >= `FRS_NTT_LOGN_MIN && int'(bat_log_n) <= LOG_N_MAX)
+  else $error("%m: batch of logN %0d", bat_log_n);
+
   a_cmd_room :
   assert property (@(posedge clk) disable iff (!rst_n || stop)
     rd_cmd_valid |-> seg_issued[rd_cmd_region] < seg_size[rd_cmd_region])
@@ -474,5 +480,6 @@ bind frs_ntt_core frs_ntt_core_chk #(
     .wr_valid(wr_valid),
     .wr_phase(wr_phase),
     .wr_limb(wr_limb),
-    .head_len_log(head_len_log)
+    .head_len_log(head_len_log),
+    .bat_log_n(bat_log_n)
 );

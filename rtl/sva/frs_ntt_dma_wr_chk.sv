@@ -54,7 +54,7 @@ module frs_ntt_dma_wr_chk #(
 
   // cycles after a stop with every burst answered and no AW presented, before wr_idle, which is
   // the drain of the segment fifo at one entry a cycle
-  localparam DRAIN = 64 / SEG_BEATS + 1;
+  localparam DRAIN = 64 / SEG_BEATS;
 
   wire  aw_fire = m_axi_awvalid && m_axi_awready;
   wire  w_fire = m_axi_wvalid && m_axi_wready;
