@@ -10,7 +10,8 @@ FORMAL_RUNS := \
   dma_rd.prove dma_rd.reach \
   dma_wr.prove dma_wr.reach \
   banks.n10_bf2 banks.n10_bf4 banks.n10_bf8 \
-  banks.n16_bf2 banks.n16_bf4 banks.n16_bf8 banks.reach
+  banks.n16_bf2 banks.n16_bf4 banks.n16_bf8 banks.reach \
+  ntt_queue.prove ntt_ctrl.prove
 
 FORMAL_STAMPS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .done,$(FORMAL_RUNS)))
 
