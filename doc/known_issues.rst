@@ -156,12 +156,26 @@ not done or are weak.
      - Only synthesis has run (``make synth-ntt``). Layout, equivalence and
        the gate-level checks of the layout build (LOG_N_MAX 13, NUM_LANES 4)
        are still to be set up.
-   * - Line and branch coverage of the block's RTL is not measured, and the
-       block has no SymbiYosys proofs.
-     - Its ordering rules are checked by bound assertions in every simulation
-       only. The core bench's two Verilator tests reach every line of the
-       core's own files, and the setup bench every line of the setup unit,
-       in runs that are not part of ``make coverage``.
+   * - Line and branch coverage of the block's RTL is not measured.
+     - The core bench's two Verilator tests reach every line of the core's
+       own files, and the setup bench every line of the setup unit, in runs
+       that are not part of ``make coverage``.
+   * - Of the six SymbiYosys harnesses of the block, only ``ntt_queue`` and
+       ``ntt_ctrl`` are proved and run in ``make formal``. ``ntt_barrier``,
+       ``ntt_region``, ``ntt_dma_rd`` and ``ntt_dma_wr`` (pass barrier,
+       region ownership, read window, write engine and the stop drain of
+       both engines) are written but not proved, no NTT cover task has run,
+       and no NTT proof has yet been shown to fail on a planted fault.
+     - The machine was reserved for a layout for most of the time
+       available. The same properties are asserted by the bound checkers in
+       every simulation.
+   * - The proofs cut the datapath. That an accepted job eventually
+       completes is proved only from the point where every unit is idle
+       under ``stop``. The drain of the core and of setup, the next-limb rule
+       and the job barrier have no proof.
+     - The transform, twiddle, unload and setup units are too large for the
+       proof engines. These rules are checked by the bound checkers in every
+       simulation.
    * - The register block, queues and sequencer have no unit bench.
      - They are tested through the top-level list only, so their mutant rows
        run the slower top-level tests.
