@@ -11,7 +11,10 @@ FORMAL_RUNS := \
   dma_wr.prove dma_wr.reach \
   banks.n10_bf2 banks.n10_bf4 banks.n10_bf8 \
   banks.n16_bf2 banks.n16_bf4 banks.n16_bf8 banks.reach \
-  ntt_queue.prove ntt_ctrl.prove
+  ntt_queue.prove ntt_queue.reach \
+  ntt_ctrl.prove ntt_ctrl.reach \
+  ntt_barrier.prove ntt_barrier.reach \
+  ntt_dma_wr.lanes4 ntt_dma_wr.lanes16 ntt_dma_wr.reach
 
 FORMAL_STAMPS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .done,$(FORMAL_RUNS)))
 

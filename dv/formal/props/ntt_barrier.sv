@@ -125,7 +125,11 @@ module ntt_barrier_props #(
 
   a_limbs :
   assert property (@(posedge clk)
-    !rst_n || !in_batches || (job_l != 0 && job_l <= `FRS_NTT_L_MAX && {1'b0, seq_limb} < job_l));
+    !rst_n || ((!in_batches || (job_l != 0 && job_l <= `FRS_NTT_L_MAX && {1'b0, seq_limb} < job_l))
+      && (state < 4'd2 || state > 4'd7 || (seq_limb == 0 && !seq_pass))
+      && (state < 4'd2 || state > 4'd5 || u_top.u_seq.format_bad_reg
+        || (job_l != 0 && job_l <= `FRS_NTT_L_MAX))
+      && (state < 4'd6 || state > 4'd7 || (job_l != 0 && job_l <= `FRS_NTT_L_MAX))));
 
   a_barrier_seen :
   assert property (@(posedge clk)
