@@ -193,12 +193,17 @@ module ntt_region_props #(
   a_pointers :
   assert property (@(posedge clk)
     !rst_n || stop || (ld_ptr < 3 && xf_ptr < 3 && ul_ptr < 3
-      && (!u_core.ul_run_reg || u_core.ul_region_reg < 3)));
+      && (!u_core.ul_run_reg || (u_core.ul_region_reg < 3 && u_core.ul_hold_reg))));
 
   // every queued batch has a valid logN
   localparam CMD_W = 2 + `FRS_NTT_LOGN_W + `FRS_NTT_LIMB_W + 8 + 1 + 2 * `FRS_NTT_AXI_AW;
   wire [1:0] queue_rd_ptr = u_core.u_queue.rd_ptr_reg;
   wire [2:0] queue_level = u_core.u_queue.level_reg;
+  wire [1:0] queue_wr_ptr = u_core.u_queue.wr_ptr_reg;
+
+  a_queue :
+  assert property (@(posedge clk)
+    !rst_n || stop || (queue_level <= 3'd4 && queue_wr_ptr == queue_rd_ptr + queue_level[1:0]));
 
   genvar g;
   generate
