@@ -160,15 +160,14 @@ not done or are weak.
      - The core bench's two Verilator tests reach every line of the core's
        own files, and the setup bench every line of the setup unit, in runs
        that are not part of ``make coverage``.
-   * - Of the six SymbiYosys harnesses of the block, only ``ntt_queue`` and
-       ``ntt_ctrl`` are proved and run in ``make formal``. ``ntt_barrier``,
-       ``ntt_region``, ``ntt_dma_rd`` and ``ntt_dma_wr`` (pass barrier,
-       region ownership, read window, write engine and the stop drain of
-       both engines) are written but not proved, no NTT cover task has run,
-       and no NTT proof has yet been shown to fail on a planted fault.
-     - The machine was reserved for a layout for most of the time
-       available. The same properties are asserted by the bound checkers in
-       every simulation.
+   * - Two of the six SymbiYosys harnesses of the block are not proved and
+       stay out of ``make formal``: ``ntt_region`` (region ownership of
+       read commands), whose induction step still fails on states its
+       invariants do not exclude, and ``ntt_dma_rd`` (read window and stop
+       drain of the read engine), whose induction gave no answer within
+       150 s.
+     - The same properties are asserted by ``frs_ntt_core_chk`` and
+       ``frs_ntt_dma_rd_chk`` in every simulation.
    * - The proofs cut the datapath. That an accepted job eventually
        completes is proved only from the point where every unit is idle
        under ``stop``. The drain of the core and of setup, the next-limb rule

@@ -384,7 +384,8 @@ drain bound, which shows both bounds are tight.
 
 Times are those of one run of ``make formal`` with three proofs in parallel,
 which took 1 minute in all, cover tasks included, before the NTT proofs below
-were added. The NTT times were measured with each task run on its own.
+were added. With them, the whole target took 95 s with ``FORMAL_JOBS=2``,
+and the NTT times below are those of that run.
 
 The ``ctrl`` proof reads ``frs_top`` with the derivation engine, both bus
 engines, the transform engine, Garner, reconstruction, the packer, the two
@@ -427,7 +428,7 @@ admitted job completes (the engines that finish it are cut), the time an
 engine takes to drain after the slave has answered it apart from the bounds
 above, and the datapath.
 
-``make formal`` runs the twenty-nine tasks, three at a time (``FORMAL_JOBS``),
+``make formal`` runs the twenty-five tasks, three at a time (``FORMAL_JOBS``),
 each in ``$(BUILD)/formal/<proof>.<task>`` with its log next to it. The
 ``expect`` option of each task makes sby exit non-zero when a proof fails,
 stays undecided or reaches its time-out, and the target then fails and
@@ -486,8 +487,8 @@ repeated without it to show the property itself fail.
 Four-step NTT block proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Six harnesses prove the ordering rules of the four-step NTT block in the same
-way, at LOG_N_MAX 12. The assumptions of each harness, and the assertion that
+Six harnesses state the ordering rules of the four-step NTT block in the same
+way, at LOG_N_MAX 12, and four of them are proved. The assumptions of each harness, and the assertion that
 checks each of them on its unit in simulation, are listed in
 ``dv/formal/README.rst``.
 
@@ -575,46 +576,47 @@ checks each of them on its unit in simulation, are listed in
      - ``frs_ntt_regs`` and ``frs_ntt_queue``
      - queue depth 8 as built
      - 4
-     - proved, 4 s
+     - proved, 2 s, cover 2 s
    * - ``ntt_ctrl``
      - ``frs_ntt_top`` with setup, both engines and the core cut
      - NUM_LANES 4
      - 4
-     - proved, 2 s
+     - proved, 3 s, cover 20 s
    * - ``ntt_barrier``
      - ``frs_ntt_top`` with setup, both engines and the core cut
      - NUM_LANES 4
      - 4
-     - written, not run
+     - proved, 2 s, cover 53 s
    * - ``ntt_region``
      - ``frs_ntt_core`` with the transform, twiddle unit, unload path and
        lane buffer cut
      - NUM_LANES 4
      - 3
-     - written, not run
+     - not proved, the induction step fails
    * - ``ntt_dma_rd``
      - ``frs_ntt_dma_rd``, tag ring cut
      - NUM_LANES 16 (64 tags)
      - 3
-     - written, not run
+     - not proved, no answer after 150 s
    * - ``ntt_dma_wr``
      - ``frs_ntt_dma_wr``, beat buffer cut
      - NUM_LANES 4 and 16
      - 3
-     - written, not run
+     - proved, 5 s at 4 lanes and 2 s at 16 lanes, cover 2 s
 
-``ntt_queue`` and ``ntt_ctrl`` are complete proofs by k-induction with the
-smtbmc engine and Bitwuzla and run in ``make formal``. The other four
-harnesses are written and their assertions are in the bound checkers, but
-the proofs were not run to the end, because the machine was reserved for a
-layout for most of the time available. They are not part of ``make formal``,
-and their properties rest on simulation alone (Known issues, Four-step NTT
-block). No cover task of the NTT harnesses has been run.
+``ntt_queue``, ``ntt_ctrl``, ``ntt_barrier`` and ``ntt_dma_wr`` are complete
+proofs by k-induction with the smtbmc engine and Bitwuzla, and they run in
+``make formal`` with their cover tasks. ``ntt_region`` and ``ntt_dma_rd``
+are not proved. The induction step of ``ntt_region`` still fails on states
+that its invariants do not yet exclude, and the induction of ``ntt_dma_rd``
+gave no answer within 150 s, so both stay out of ``make formal`` and their
+properties rest on the bound checkers (Known issues, Four-step NTT block).
+The drain bound of the read engine is therefore not proved.
 
 A cut unit can do anything, so ``ntt_ctrl`` holds for every behaviour of
 setup, the engines and the core. ``ntt_barrier`` narrows the core by the two
-promises named in the README and takes ``wr_idle`` with the meaning that
-``ntt_dma_wr`` proves for it.
+promises listed in ``dv/formal/README.rst`` and takes ``wr_idle`` with the
+meaning that ``ntt_dma_wr`` proves for it.
 
 Coverage
 --------
@@ -865,10 +867,11 @@ interface specification.
      - the bench's own memory and tag records
 
 The block's line and branch coverage is not measured. Its queues, job
-completion, pass barrier, region ownership, read window, write engine and
-the stop drain of both engines are proved with SymbiYosys (Formal proofs,
-Four-step NTT block proofs). The next-limb rule and the job barrier are
-checked by the bound checkers in every simulation only.
+completion, pass barrier and write engine, with the write engine's stop
+drain, are proved with SymbiYosys (Formal proofs, Four-step NTT block
+proofs). The region ownership of reads, the read window, the read engine's
+stop drain, the next-limb rule and the job barrier are checked by the bound
+checkers in every simulation only.
 
 Mutants
 -------
