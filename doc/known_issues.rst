@@ -131,9 +131,21 @@ not done or are weak.
      - Error, abort and queue-full paths are left to the equivalence proofs
        at gate level. The bound checkers do not run on a netlist, and the
        cells are simulated without delays.
-   * - The block has no SymbiYosys proofs.
-     - Its ordering rules are checked by bound assertions in every simulation
-       only.
+   * - Two of the six SymbiYosys harnesses of the block are not proved and
+       stay out of ``make formal``: ``ntt_region`` (region ownership of
+       read commands), whose induction step still fails on states its
+       invariants do not exclude, and ``ntt_dma_rd`` (read window and stop
+       drain of the read engine), whose induction gave no answer within
+       150 s.
+     - The same properties are asserted by ``frs_ntt_core_chk`` and
+       ``frs_ntt_dma_rd_chk`` in every simulation.
+   * - The proofs cut the datapath. That an accepted job eventually
+       completes is proved only from the point where every unit is idle
+       under ``stop``. The drain of the core and of setup, the next-limb rule
+       and the job barrier have no proof.
+     - The transform, twiddle, unload and setup units are too large for the
+       proof engines. These rules are checked by the bound checkers in every
+       simulation.
    * - The coverage of the block comes from its top-level tests alone. The
        unit benches of ``dv/ntt/unit`` are not part of ``make coverage``, and
        the default arms of the state cases of ``frs_ntt_seq`` and
