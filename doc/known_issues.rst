@@ -50,6 +50,15 @@ Verification gaps
        that B follows the last W beat.
      - The datapath is too large for the proof engines. Completion of every
        job is checked in every simulation by ``frs_top_chk``.
+   * - In the proof of the routed whole top, ``tw_col[1:0]`` of
+       ``frs_dma_rd`` are held at 0 in both designs and left out, and the
+       proof of the ``frs_top`` wiring keeps ``frs_dma_rd`` and
+       ``frs_garner`` open with the Garner parts as black boxes.
+     - The layout removed the buffers of these two bits, which the RTL ties
+       to 0 and no module reads, so they have no driver in the routed
+       netlist, and neither have the two Garner inputs they fed. The proof
+       checks that no instance reads a bit it leaves out
+       (syn/pnr/README.rst, Dead logic).
    * - The equivalence jobs let an X of the RTL (an X constant or a default
        case arm) take any value in the reference.
      - That is the rule for such references. Six small units were also
@@ -91,6 +100,11 @@ Design weaknesses
      - The default build is not laid out, so its timing after layout is not
        measured. The whole top of the layout build meets 2.60 ns at both
        corners after layout.
+   * - The whole-top layouts of both blocks keep the logic behind module
+       outputs that no other module reads, so that every kept module can be
+       proved with all its ports.
+     - 19,475 more cells in the Forsterite-CRT top and 10,543 more in the
+       four-step NTT top (about 2% and 3%), by the runs with and without it.
    * - The last step of each Garner tile from L = 3 on follows the step
        whose running value it reads, and waits 3 cycles for the distance of
        19 cycles (2 spare). No step of the tile is left to put between them.
