@@ -160,14 +160,20 @@ not done or are weak.
      - The core bench's two Verilator tests reach every line of the core's
        own files, and the setup bench every line of the setup unit, in runs
        that are not part of ``make coverage``.
-   * - Two of the six SymbiYosys harnesses of the block are not proved and
-       stay out of ``make formal``: ``ntt_region`` (region ownership of
-       read commands), whose induction step still fails on states its
-       invariants do not exclude, and ``ntt_dma_rd`` (read window and stop
-       drain of the read engine), whose induction gave no answer within
-       150 s.
-     - The same properties are asserted by ``frs_ntt_core_chk`` and
-       ``frs_ntt_dma_rd_chk`` in every simulation.
+   * - The ``ntt_dma_rd`` harness (read window and stop drain of the read
+       engine) is not proved and stays out of ``make formal``. At 16 lanes
+       (64 tags) the induction step at depth 3 gave no answer with Bitwuzla
+       within 150 s or with Yices within 13 minutes, and abc pdr had not
+       converged after 900 s. The invariant ``a_tags`` sums the lengths of
+       every queued tag, which the solvers do not handle at this depth. The
+       4-lane build is no smaller, because it holds 256 tags.
+     - The same properties are asserted by ``frs_ntt_dma_rd_chk`` in every
+       simulation.
+   * - The cover task of ``ntt_region`` does not reach ``c_two_loading``
+       within its 600 s time-out (depth 55 of 60 checked), so it is not in
+       ``make formal``.
+     - The proof task of ``ntt_region`` runs in ``make formal``. That its
+       assumptions leave the cover reachable is not shown.
    * - The proofs cut the datapath. That an accepted job eventually
        completes is proved only from the point where every unit is idle
        under ``stop``. The drain of the core and of setup, the next-limb rule

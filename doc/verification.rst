@@ -428,7 +428,7 @@ admitted job completes (the engines that finish it are cut), the time an
 engine takes to drain after the slave has answered it apart from the bounds
 above, and the datapath.
 
-``make formal`` runs the twenty-five tasks, three at a time (``FORMAL_JOBS``),
+``make formal`` runs the twenty-six tasks, three at a time (``FORMAL_JOBS``),
 each in ``$(BUILD)/formal/<proof>.<task>`` with its log next to it. The
 ``expect`` option of each task makes sby exit non-zero when a proof fails,
 stays undecided or reaches its time-out, and the target then fails and
@@ -488,7 +488,7 @@ Four-step NTT block proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Six harnesses state the ordering rules of the four-step NTT block in the same
-way, at LOG_N_MAX 12, and four of them are proved. The assumptions of each harness, and the assertion that
+way, at LOG_N_MAX 12, and five of them are proved. The assumptions of each harness, and the assertion that
 checks each of them on its unit in simulation, are listed in
 ``dv/formal/README.rst``.
 
@@ -592,7 +592,7 @@ checks each of them on its unit in simulation, are listed in
        lane buffer cut
      - NUM_LANES 4
      - 3
-     - not proved, the induction step fails
+     - proved, 2 s, cover not reached within 600 s
    * - ``ntt_dma_rd``
      - ``frs_ntt_dma_rd``, tag ring cut
      - NUM_LANES 16 (64 tags)
@@ -604,14 +604,23 @@ checks each of them on its unit in simulation, are listed in
      - 3
      - proved, 5 s at 4 lanes and 2 s at 16 lanes, cover 2 s
 
-``ntt_queue``, ``ntt_ctrl``, ``ntt_barrier`` and ``ntt_dma_wr`` are complete
-proofs by k-induction with the smtbmc engine and Bitwuzla, and they run in
-``make formal`` with their cover tasks. ``ntt_region`` and ``ntt_dma_rd``
-are not proved. The induction step of ``ntt_region`` still fails on states
-that its invariants do not yet exclude, and the induction of ``ntt_dma_rd``
-gave no answer within 150 s, so both stay out of ``make formal`` and their
-properties rest on the bound checkers (Known issues, Four-step NTT block).
-The drain bound of the read engine is therefore not proved.
+``ntt_queue``, ``ntt_ctrl``, ``ntt_barrier``, ``ntt_region`` and
+``ntt_dma_wr`` are complete proofs by k-induction with the smtbmc engine and
+Bitwuzla, and they run in ``make formal``. The cover task of ``ntt_region``
+does not reach ``c_two_loading`` within its 600 s time-out, so only its proof
+task is in ``make formal``. ``ntt_dma_rd`` is not proved. Its induction gave
+no answer with Bitwuzla or Yices, and abc pdr did not converge within 900 s,
+so it stays out of ``make formal`` and its properties rest on the bound
+checkers (Known issues, Four-step NTT block). The drain bound of the read
+engine is therefore not proved.
+
+The induction of ``ntt_region`` needs invariants on the unload path as well
+as on the load. The unloader runs only on a region in the unloading state, a
+region holds a done flag only while it is busy, a free region has every read
+returned, and the output queue of the core holds one row marked last between
+the last unload read and its pop, and none otherwise. Without the last of
+these, the induction reaches a state in which an old last row clears
+``ul_hold_reg`` while an unload runs, so that ``ul_start`` could fire again.
 
 A cut unit can do anything, so ``ntt_ctrl`` holds for every behaviour of
 setup, the engines and the core. ``ntt_barrier`` narrows the core by the two

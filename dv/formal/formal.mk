@@ -14,6 +14,7 @@ FORMAL_RUNS := \
   ntt_queue.prove ntt_queue.reach \
   ntt_ctrl.prove ntt_ctrl.reach \
   ntt_barrier.prove ntt_barrier.reach \
+  ntt_region.prove \
   ntt_dma_wr.lanes4 ntt_dma_wr.lanes16 ntt_dma_wr.reach
 
 FORMAL_STAMPS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .done,$(FORMAL_RUNS)))

@@ -195,6 +195,35 @@ module ntt_region_props #(
     !rst_n || stop || (ld_ptr < 3 && xf_ptr < 3 && ul_ptr < 3
       && (!u_core.ul_run_reg || (u_core.ul_region_reg < 3 && u_core.ul_hold_reg))));
 
+  a_unload_region :
+  assert property (@(posedge clk)
+    !rst_n || stop || !u_core.ul_run_reg || state_reg[u_core.ul_region_reg] == UNLOADING);
+
+  // induction invariants: the unload owns its region, and one last row is pending or queued
+  // between the unload's last read and its pop, which keeps ul_start away from a running unload
+  wire [1:0] out_rd_ptr = u_core.u_out.rd_ptr_reg;
+  wire [1:0] out_wr_ptr = u_core.u_out.wr_ptr_reg;
+  wire [2:0] out_level = u_core.u_out.level_reg;
+
+  reg [2:0] out_lasts;
+  reg [1:0] out_offset;
+  integer e;
+
+  always @* begin
+    out_lasts = {2'd0, u_core.ul_pending_reg && u_core.ul_last_reg};
+    for (e = 0; e < 4; e = e + 1) begin
+      out_offset = e - out_rd_ptr;
+      if (out_offset < out_level && u_core.u_out.mem_reg[e][u_core.OUT_W-1]) begin
+        out_lasts = out_lasts + 1'b1;
+      end
+    end
+  end
+
+  a_out_queue :
+  assert property (@(posedge clk)
+    !rst_n || stop || (out_level <= 3'd4 && out_wr_ptr == out_rd_ptr + out_level[1:0]
+      && out_lasts == {2'd0, u_core.ul_hold_reg && !u_core.ul_run_reg}));
+
   // every queued batch has a valid logN
   localparam CMD_W = 2 + `FRS_NTT_LOGN_W + `FRS_NTT_LIMB_W + 8 + 1 + 2 * `FRS_NTT_AXI_AW;
   wire [1:0] queue_rd_ptr = u_core.u_queue.rd_ptr_reg;
@@ -238,10 +267,18 @@ module ntt_region_props #(
           && (state_reg[g] == XFORMED) == (busy && done)
           && (state_reg[g] == UNLOADING) == (busy && started && !done && unloading)));
 
+      a_done_busy :
+      assert property (@(posedge clk) !rst_n || stop || !done || busy);
+
+      a_free_quiet :
+      assert property (@(posedge clk)
+        !rst_n || stop || state_reg[g] != FREE || returned_reg[g] == issued_reg[g]);
+
       a_rows :
       assert property (@(posedge clk)
         !rst_n || stop || state_reg[g] == FREE || (size_reg[g] == ({{WORD_W{1'b0}}, 1'b1}
-          << len_log) && returned_reg[g] <= issued_reg[g]
+          << len_log) && returned_reg[g] <= issued_reg[g] && issued_reg[g] <= size_reg[g]
+          && pending <= size_reg[g]
           && words + (we_valid && we_region == g) == returned_reg[g]
           && (state_reg[g] == LOADING ? issued_reg[g] + pending == size_reg[g]
             : (issued_reg[g] == size_reg[g] && returned_reg[g] == size_reg[g]
