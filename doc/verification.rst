@@ -592,7 +592,7 @@ checks each of them on its unit in simulation, are listed in
        lane buffer cut
      - NUM_LANES 4
      - 3
-     - proved, 2 s, cover not reached within 600 s
+     - proved, 4 s, cover not reached within 600 s
    * - ``ntt_dma_rd``
      - ``frs_ntt_dma_rd``, tag ring cut
      - NUM_LANES 16 (64 tags)
