@@ -58,13 +58,13 @@ Every feature of the interface specification is built and tested, and no
 data corruption or hang is known. `make synth` passes: both builds meet
 2.60 ns after the 80 ps setup uncertainty, since the Garner issue order
 interleaves two rows and the Garner multiplier forms m q over one more stage
-(doc/architecture.rst). On the synthesized netlist of the final RTL,
-`frs_garner` is proved in parts, as are every other unit, the parts of
-`frs_intt` and the `frs_top` wiring. The whole top of the final RTL
-has not been laid out to the end, so the proof of the routed netlist, the
-gate-level test and the reset test on it have no result, and `make pnr` and
-`make signoff` are not shown to pass. doc/known_issues.rst lists the checks
-with their figures.
+(doc/architecture.rst). The whole top of the layout build is laid out by
+`make pnr-top` with every net routed, no router DRC violation, no violation
+in the drawn layout and no negative slack at WC and BC, and every job of
+`make signoff` passes on it: each unit and part of the synthesized and of
+the routed netlist is proved against the RTL, and the gate-level test and
+the reset test from X pass on the routed netlist. doc/known_issues.rst
+lists the gaps and weaknesses.
 
 ## Building and testing
 
@@ -73,27 +73,31 @@ runs it. `make ci` runs the first nine targets of this table in two lanes
 side by side, the simulations (`test-model`, then `test-sims`, which runs
 `make test` and `make test-long` in one pool, then `coverage`) and the
 checks (`lint`, `elab`, `formal`, `mutant-proofs`, `mutants`,
-`garner-fault`), and prints the wall time of every phase
+`garner-fault`), with as many jobs as the cores it may use, and prints the
+wall and CPU time of every phase and the CPU time of the whole run
 (doc/verification.rst, Run time). Both blocks are covered where a target
-names them.
+names them. Each test runs under one simulator only. A top-level test that
+has a coverage twin of the same seed runs only in `make coverage`, under
+Verilator, and every testbench still runs under both simulators.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each shipped build of both blocks |
-| `make test` | model cross-checks against galois, then every unit and top-level test |
+| `make test` | model cross-checks against galois, then the unit and top-level tests of the test lists |
 | `make test-long` | the tests of dv/top/long.list and dv/ntt/top/long.list |
 | `make elab` | synthesis reads the design and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | planted one-line faults run against their tests |
 | `make mutant-proofs` | equivalence proofs of the surviving mutants |
-| `make formal` | SymbiYosys proofs of the queue, lock, generation, bank and burst properties |
+| `make formal` | SymbiYosys proofs of the ordering, ownership, completion and progress properties of both blocks |
 | `make coverage` | line, branch and cover-point coverage of the coverage set under Verilator |
 | `make garner-fault` | the Garner issue distance shortened by one cycle on a copy of the tree, which the Garner checker must catch |
 | `make test-extra` | the unit testbenches under the second simulator |
 | `make synth` | synthesis of the default and the layout build for ASAP7 at the slow corner (`synth-full`, `synth-pnr`) |
 | `make pnr` | layout of the whole top of the layout build, its report, then `make signoff` |
 | `make signoff` | equivalence of the synthesized and routed netlists with the RTL, and the gate-level test and the reset test from X on the routed netlist |
+| `make synth-ntt`, `make pnr-ntt`, `make signoff-ntt` | the same three steps for the four-step NTT block |
 
-`make synth`, `make pnr` and `make signoff` run outside CI. The shipped
+`make synth`, `make pnr` and `make signoff` and their NTT twins run outside CI. The shipped
 builds are the default (LOG_N_MAX 16, L_MAX 24, NUM_BF 8), the layout build
 (LOG_N_MAX 12, L_MAX 6), LOG_N_MAX 10 with L_MAX 2 and NUM_BF 2, and NUM_BF 4.
 The full size is synthesized and timed by `make synth`. The layout runs at
@@ -189,58 +193,60 @@ Cells and area by unit, from the same runs (area in um^2):
 
 The layout build is laid out whole by `make pnr-top`, from the netlist of
 `make synth-pnr` of the final RTL with the parts of `frs_intt` and
-`frs_garner` kept as modules. It is timed at 2.60 ns with the same 80 ps
-setup uncertainty and the port delays of the top-level constraints, at the
-slow (WC) and fast (BC) corners. The figures are printed by `make
+`frs_garner` kept as modules and the logic behind unread module outputs
+kept (syn/pnr/README.rst, Dead logic). It is timed at 2.60 ns with the same
+80 ps setup uncertainty and the port delays of the top-level constraints, at
+the slow (WC) and fast (BC) corners. The figures are printed by `make
 pnr-top-report`, and slack is in ps (worst, with the total in parentheses).
+The flow took 2,151 s with 8 threads on an 8-core machine whose one-minute
+load averaged 12.2 (single simulations and proofs at the lowest priority
+beside it).
 
 | Block | Cells | Area (um^2) | WC setup | WC hold | BC setup | BC hold | Unrouted nets | Router DRC | Drawn DRC |
 |---|---|---|---|---|---|---|---|---|---|
-| frs_top, whole | 877,287 | 152,499 | 113.2 (0) | 31.7 (0) | 746.6 (0) | 14.6 (0) | 0 | 0 | 0 |
+| frs_top, whole | 896,762 | 154,525 | 118.2 (0) | 24.4 (0) | 766.0 (0) | 13.0 (0) | 0 | 0 | 0 |
 
-The earlier whole-top layout of the RTL before the Garner issue order
-change, with `frs_intt` and `frs_garner` flat, routed every net without a
-violation and met 2.60 ns at both corners.
+This is the one layout of the block. The units are no longer laid out on
+their own.
 
-Equivalence of the synthesized netlist of the final RTL with the RTL, by
-the jobs of `make equiv-synth`, each within the budget that tools/README.rst
-gives. A
-unit with parts is proved as each part alone and as the unit with its parts
-as black boxes. The run times are those of a machine with a load of up to
-65 on 8 cores.
+Equivalence of the synthesized netlist (`make equiv-synth`) and of the
+routed netlist of the whole top (`make equiv-pnr`) with the final RTL. Every
+job proved within the budget that tools/README.rst gives. A unit with parts
+is proved as each part alone and as the unit with its parts as black boxes.
+The proof of the `frs_top` wiring keeps `frs_dma_rd` and `frs_garner` open,
+with the Garner parts as black boxes, and the proof of `frs_dma_rd` in the
+routed netlist leaves out `tw_col[1:0]`, which the RTL ties to 0, no module
+reads, and layout left without a driver (syn/pnr/README.rst, Dead logic).
+Both sets ran together as 6 jobs of 2 threads each on 8 cores, beside other
+proofs, in 1,428 s of wall time.
 
-| Job | Result | Time (s) | Budget (s) |
+| Job | Synthesized, proved in (s) | Routed, proved in (s) | Budget (s) |
 |---|---|---|---|
-| frs_regs | proved | 5 | 3,600 |
-| frs_queue | proved | 13 | 3,600 |
-| frs_slots | proved | 59 | 3,600 |
-| frs_derive | proved | 1,041 | 3,600 |
-| frs_seq | proved | 38 | 3,600 |
-| frs_dma_rd | proved | 11 | 3,600 |
-| frs_dma_wr | proved | 13 | 3,600 |
-| frs_intt: frs_intt_bf | proved | 17 | 600 |
-| frs_intt: frs_mont_mul-lane | proved | 41 | 900 |
-| frs_intt: frs_mont_mul-twiddle | proved | 49 | 900 |
-| frs_intt: frs_twiddle | proved | 1,067 | 2,400 |
-| frs_intt: frs_poly_buf | proved | 822 | 1,800 |
-| frs_intt: frs_intt_unload | proved | 18 | 600 |
-| frs_intt: frs_intt_agen | proved | 6 | 600 |
-| frs_intt, parts as black boxes | proved | 7 | 600 |
-| frs_garner: frs_garner_lane | proved | 8 | 900 |
-| frs_garner: frs_mont_mul-garner | proved | 45 | 900 |
-| frs_garner, parts as black boxes | proved | 42 | 3,600 |
-| frs_recon | proved | 1,774 | 3,600 |
-| frs_packer | proved | 11 | 3,600 |
-| frs_top wiring, units as black boxes | proved | 8 | 3,600 |
+| frs_regs | 2 | 1 | 3,600 |
+| frs_queue | 2 | 3 | 3,600 |
+| frs_slots | 12 | 9 | 3,600 |
+| frs_derive | 78 | 83 | 3,600 |
+| frs_seq | 7 | 9 | 3,600 |
+| frs_dma_rd | 3 | 3 | 3,600 |
+| frs_dma_wr | 2 | 2 | 3,600 |
+| frs_intt: frs_intt_bf | 3 | 2 | 600 |
+| frs_intt: frs_mont_mul-lane | 13 | 13 | 900 |
+| frs_intt: frs_mont_mul-twiddle | 11 | 6 | 900 |
+| frs_intt: frs_twiddle | 210 | 203 | 2,400 |
+| frs_intt: frs_poly_buf | 86 | 83 | 1,800 |
+| frs_intt: frs_intt_unload | 1 | 2 | 600 |
+| frs_intt: frs_intt_agen | 1 | 1 | 600 |
+| frs_intt, parts as black boxes | 2 | 2 | 600 |
+| frs_garner: frs_garner_lane | 1 | 1 | 900 |
+| frs_garner: frs_mont_mul-garner | 6 | 6 | 900 |
+| frs_garner, parts as black boxes | 3 | 4 | 3,600 |
+| frs_recon | 485 | 1,392 | 3,600 |
+| frs_packer | 2 | 2 | 3,600 |
+| frs_top wiring, other units as black boxes | 3 | 4 | 3,600 |
 
-The routed netlist is proved by the same jobs (`make equiv-pnr`), which
-have not run, because no whole-top layout of the final RTL has finished.
-For the same reason the gate-level test and the reset test from X ran on the
-synthesized netlist of the final RTL (`make gls reset-x
-GLS_NETLIST=build/synth/pnr/frs_top.v`) and not on the routed one:
-`ntt_n10_l3_signed` passes with every scratch and output word checked
-(229 s), and the reset test passes with resets of 1 and 8 cycles (31 s and
-45 s).
+`make gls` (`ntt_n10_l3_signed`, every scratch and output word checked) and
+`make reset-x` (resets of 1 and 8 cycles) pass on the routed netlist, in
+22 s, 4 s and 2 s.
 
 ## Four-step NTT block
 
@@ -299,8 +305,32 @@ build whole and prints its figures (`make pnr-ntt-report`), and `make
 signoff-ntt` proves its synthesized and routed netlists against the RTL unit
 by unit and runs the gate-level and reset tests on the routed netlist
 (syn/pnr/README.rst, tools/README.rst). `make coverage` measures its RTL apart
-from that of Forsterite-CRT. The layout has not been run yet, and the
-block has no formal proofs yet (doc/known_issues.rst).
+from that of Forsterite-CRT, `make formal` proves its queues, the completion
+of every job, the pass barrier, the region ownership of reads and the write
+engine at small sizes (the read window proof does not pass yet,
+doc/known_issues.rst), and
+its 30 mutant rows run in `make mutants` (doc/verification.rst).
+
+This is release 1.0 of the block, and its VERSION register reads
+0x00010000. Every feature of its interface specification is built and
+tested, and no data corruption or hang is known. Its layout build is laid
+out whole by `make pnr-ntt` (syn/pnr/README.rst gives both runs), and every
+job of `make signoff-ntt` passes on the final RTL:
+each unit and part of the synthesized and of the routed netlist is proved
+against the RTL, and the gate-level test and the reset test from X pass on
+the routed netlist. doc/known_issues.rst keeps the gaps.
+
+| Block | Cells | Area (um^2) | WC setup | WC hold | BC setup | BC hold | Unrouted nets | Router DRC | Drawn DRC |
+|---|---|---|---|---|---|---|---|---|---|
+| frs_ntt_top, whole (LOG_N_MAX 13, NUM_LANES 4) | 363,112 | 62,928 | 203.0 (0) | 37.0 (0) | 760.8 (0) | 11.5 (0) | 0 | 0 | 0 |
+
+The figures are printed by `make pnr-ntt-report`, with slack in ps (worst,
+with the total in parentheses) at 2.60 ns, the 80 ps setup uncertainty and
+the port delays of Forsterite-CRT. The flow took 578 s with 8 threads on
+an 8-core machine whose one-minute load averaged 8.9. `make gls-ntt` runs
+`logn_sweep` (logN 10 to 13 in both directions, every destination and
+scratch word checked) on the routed netlist in 60 s, and `make reset-x-ntt`
+passes with resets of 1 and 8 cycles.
 
 Measured with 200-cycle read latency and every ready and valid output of the
 memory model low at random on a quarter of the cycles:
@@ -319,13 +349,13 @@ uncertainty, slack by the synthesis tool's layout estimate:
 
 | Build | Worst setup slack | Cells | Area | Make target |
 |---|---|---|---|---|
-| default (LOG_N_MAX 17, NUM_LANES 16) | +5 ps | 414,083 | 121,637 um^2 | `make synth-ntt-full` |
-| layout (LOG_N_MAX 13, NUM_LANES 4), parts kept for layout | +3 ps | 299,786 | 57,952 um^2 | `make synth-ntt-pnr` |
+| default (LOG_N_MAX 17, NUM_LANES 16) | +9 ps | 414,263 | 121,640 um^2 | `make synth-ntt-full` |
+| layout (LOG_N_MAX 13, NUM_LANES 4), parts kept for layout | +3 ps | 299,809 | 57,951 um^2 | `make synth-ntt-pnr` |
 
 The pass-2 read rate at 4 and 8 lanes is limited by the lanes, not by the
 read window, which reaches 256 beats in flight at every build. The latest
 path of the default build is in a lane multiplier of `frs_ntt_core`, and that
-of the layout build in the parameter check of `frs_ntt_setup`. Both builds
-meet the clock by only a few ps, as Forsterite-CRT's do. The NTT mutant rows
-of `make mutants`, their survivors, and the block's verification gaps are in
-doc/verification.rst and doc/known_issues.rst.
+of the layout build in a Montgomery multiplier, from an operand register to
+a partial product. Both builds meet the clock by only a few ps, as
+Forsterite-CRT's do. The NTT mutant rows of `make mutants` and the block's
+verification gaps are in doc/verification.rst and doc/known_issues.rst.
