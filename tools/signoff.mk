@@ -146,15 +146,18 @@ $(SIGNOFF_DIR)/stages/%/ladder.txt:
 	  > $(SIGNOFF_DIR)/stages/$*.log 2>&1 || { tail -20 $(SIGNOFF_DIR)/stages/$*.log; exit 1; }
 	@test -f $@
 
-# the stem is unit.part; the file list and parameters are those of the job
-# that needs the stages
+# the stem is unit.part; the file list, parameters and black boxes are those
+# of the job that needs the stages, since eqcheck reads no stage whose boxes
+# have no partner
 $(SIGNOFF_DIR)/stages-part/%/ladder.txt:
 	@rm -rf $(dir $@); mkdir -p $(dir $@)
 	echo 'create_clock -name clk -period 2600 [get_ports clk]' > $(dir $@)clock.sdc
 	gatesyn --top $(call part_module,$(word 2,$(subst ., ,$*))) $(addprefix --lib ,$(SIGNOFF_LIBS)) \
 	  --threads $(SIGNOFF_THREADS) --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --sdc $(dir $@)clock.sdc \
 	  --same-polarity --apart-behind-keeps -D FRS_MACROS -I rtl -f $(or $(EQUIV_RTL_F),$(RTL_F)) rtl/frs_ram_macro.v \
-	  $(addprefix -G ,$(call part_g,$(word 2,$(subst ., ,$*)))) --stages $(dir $@) -o $(dir $@)part.v \
+	  $(addprefix -G ,$(call part_g,$(word 2,$(subst ., ,$*)))) \
+	  $(addprefix --blackbox ,$(filter-out $(call part_module,$(word 2,$(subst ., ,$*))),$(call part_modules,$(word 1,$(subst ., ,$*))))) \
+	  --stages $(dir $@) -o $(dir $@)part.v \
 	  > $(dir $@)synth.log 2>&1 || { tail -20 $(dir $@)synth.log; exit 1; }
 	@test -f $@
 
