@@ -324,7 +324,10 @@ the routed netlist. doc/known_issues.rst keeps the gaps.
 |---|---|---|---|---|---|---|---|---|---|
 | frs_ntt_top, whole (LOG_N_MAX 13, NUM_LANES 4) | 363,112 | 62,928 | 203.0 (0) | 37.0 (0) | 760.8 (0) | 11.5 (0) | 0 | 0 | 0 |
 
-The figures are printed by `make pnr-ntt-report`, with slack in ps (worst,
+The 22 jobs of `make equiv-ntt-synth` and the 22 of `make equiv-ntt-pnr`
+proved in 64 s in all (the longest 17 s, against budgets of 600 s to
+2,400 s, syn/pnr/README.rst). The figures are printed by `make
+pnr-ntt-report`, with slack in ps (worst,
 with the total in parentheses) at 2.60 ns, the 80 ps setup uncertainty and
 the port delays of Forsterite-CRT. The flow took 578 s with 8 threads on
 an 8-core machine whose one-minute load averaged 8.9. `make gls-ntt` runs
