@@ -6,8 +6,9 @@ and saw only the requirements and the plan. Each finding below was worked
 through a concrete case, and the plan was changed before any RTL was written.
 The last column names the tests that cover it. They are listed in
 ``dv/top/tests.list`` (top level) and ``dv/unit/*/tests.list`` (units) and
-run by ``make test``, and the checkers named are bound in every simulation
-of the block.
+run by ``make test``, or in ``dv/coverage/tests.list`` and run by ``make
+coverage`` where a top-level test has a coverage twin of the same seed, and
+the checkers named are bound in every simulation of the block.
 
 .. list-table::
    :header-rows: 1

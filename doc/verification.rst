@@ -96,9 +96,10 @@ the write channel answers late and refuses most W beats. Its coefficients
 their neighbours, 0, 1, 2 or a random value in an order that differs within
 every beat, every group of 16 and from one tile of 256 to the next, so a
 swap of lanes, beat slots, tiles or digit halves in reconstruction changes
-the output. It runs on the default build under both simulators, and on the
-builds with LOG_N_MAX 12 and L_MAX 6 and with LOG_N_MAX 10, L_MAX 2 and
-NUM_BF 2.
+the output. It runs on the default build under Verilator in ``make
+coverage`` (``cov_recon_lanes``), on the build with LOG_N_MAX 12 and L_MAX 6
+under the simulator, and on the build with LOG_N_MAX 10, L_MAX 2 and NUM_BF 2
+under Verilator (``cov_n10_l2_recon_lanes``).
 
 Stream test
 -----------
