@@ -18,16 +18,6 @@ Verification gaps
      - No commit can make that check fail (microarchitecture, Derivation
        engine), so its two lines are excluded from ``make coverage``. A fault
        in the path that reports it would not be seen by any test.
-   * - ``.ci/run`` on a clean clone with an empty HOME took 2,659 s (44.3
-       minutes) for both blocks on an otherwise idle 8-core machine, against
-       the aim of half an hour. The share of Forsterite-CRT alone was not
-       timed.
-     - The simulation lane set the time: ``make test-sims`` took 2,033 s
-       and ``make coverage`` 583 s (doc/verification.rst, Run time). The
-       longest item was the build of Forsterite-CRT's default top-level
-       Verilator model with coverage, followed by ``recon_lanes_verilator``
-       on that model. Both were changed since, and no whole run has been
-       timed after the change.
    * - The wrap of a slot generation at 2^16 and the saturation of the
        completion cycle count are not tested at the top level.
      - They take tens of millions of cycles there. The generation wrap is
@@ -189,10 +179,6 @@ not done or are weak.
      - perf passes only as the first test of a comma-separated run, and
        fails with PERF_RD_BEATS far below the beats seen otherwise. The
        coverage runs put it first.
-   * - ``make coverage`` builds three more Verilator models for the block
-       (512 s with one compile job each), and its six NTT runs take 210 s
-       (doc/verification.rst, Coverage of the four-step NTT block).
-     - The time of ``make ci`` with them has not been measured.
    * - The register block, queues and sequencer have no unit bench.
      - They are tested through the top-level list only, so their mutant rows
        run the slower top-level tests.

@@ -1051,11 +1051,11 @@ blocks. ``frs_ntt_queue.v`` holds no procedural code and adds nothing.
      - Target
      - Make target
    * - lines of ``rtl/frs_ntt_*.v``
-     - 100% (1,356 of 1,356)
+     - 100% (1,349 of 1,349)
      - at least 90%
      - ``make coverage``
    * - branches of ``rtl/frs_ntt_*.v``
-     - 100% (605 of 605)
+     - 100% (603 of 603)
      - at least 90%
      - ``make coverage``
    * - cover points below
@@ -1442,71 +1442,115 @@ ran one after the other, at a load average between 6 and 14.
 
 Verilation itself took 34 to 44 s of each build.
 
-Small machines
-~~~~~~~~~~~~~~
+Measured runs
+~~~~~~~~~~~~~
 
-A run on fewer cores cannot be shorter than its CPU time divided by the
-cores, nor than its longest chain. The longest chain is the build of the
-default top-level model (298 CPU seconds at three jobs) followed by its
-longest coverage test. The 250 tests of ``test-sims`` that run under the
-simulator, the long tests included, were run one at a time on the loaded
-machine and took 2,193 CPU seconds (1,110 s of wall time). The long tests took 712 CPU seconds of
-these, and the longest of them, ``utilization_n16_l24``, 88 s of wall time.
-Leaving them out of ``make ci`` would shorten a two-core run by six minutes
-at most, so no test is left out on small machines.
+``.ci/run`` was run twice on the final tree of both blocks, each time from a
+clean clone with an empty HOME, on the same machine with 8 cores and 23 GiB
+of memory: once on the otherwise idle machine, and once limited to two cores
+by ``taskset -c 0,1`` while the other six cores stayed idle. Both passed,
+with 6,442 and 338 model cross-checks, 266 unit, top-level and long tests,
+87 coverage runs (100% of the lines and branches of both blocks, 42 and 63
+cover points), 26 formal proofs, 4 mutant proofs, 54 mutants killed, 4
+proved and 2 waived, and the Garner distance fault caught.
 
-The six Verilator tests of ``test-sims`` took 412 CPU seconds with the
-builds of their models, run the same way. The coverage tests and the check
-lane were not measured. The whole run before these changes, recorded below,
-bounds the CPU time of ``test-model`` at 296 s, of ``coverage`` at 4,664 s
-and of the check lane at 3,714 s, taking the wall time of each phase times
-the cores it could use (one for ``lint`` and ``elab``, three for ``formal``,
-eight for the rest). A two-core run therefore takes at least 24 minutes and
-at most 97 minutes, which is within 100 minutes and below the 120 minutes
-after which a CI run fails. The upper bound is loose, because the phases that
-were not measured are counted at their wall time on all cores. ``make ci``
-prints the CPU time of a run, and ``taskset -c 0,1 make ci`` runs it on two
-cores.
+.. list-table::
+   :header-rows: 1
 
-The last whole run before these changes, ``.ci/run`` on a clean clone of
-the tree with an empty HOME, passed in 2,659 s (44.3 minutes) on an
-otherwise idle machine with 8 cores, for both blocks, against the aim of half
-an hour. Its results were 6,442 and 338 model cross-checks, 323 unit,
-top-level and long tests, 16 formal proofs, 3 mutant proofs, 39 mutants
-killed, 3 proved and 2 waived, the Garner distance fault caught, and 100% of
-the 2,428 lines and 908 branches of the Forsterite-CRT RTL with 42 of 42
-cover points.
+   * - Run
+     - Cores
+     - ``.ci/run`` (s)
+     - ``make ci`` (s)
+     - CPU time of the phases (s)
+     - Target
+   * - idle machine
+     - 8
+     - 725 (12.1 minutes)
+     - 721
+     - 4,386
+     - at most 30 minutes
+   * - ``taskset -c 0,1``
+     - 2
+     - 2,205 (36.8 minutes)
+     - 2,201
+     - 4,229
+     - at most 100 minutes
 
 .. list-table::
    :header-rows: 1
 
    * - Lane
      - Phase
-     - Wall time (s)
+     - idle, 8 cores, wall (s)
+     - 2 cores, wall (s)
+     - idle, 8 cores, CPU (s)
+     - 2 cores, CPU (s)
    * - simulations
      - ``test-model``
-     - 37
+     - 17
+     - 17
+     - 18
+     - 17
    * - simulations
      - ``test-sims``
-     - 2,033
+     - 459
+     - 1,778
+     - 3,162
+     - 3,019
    * - simulations
      - ``coverage``
-     - 583
+     - 246
+     - 405
+     - 727
+     - 704
    * - checks
      - ``lint``
-     - 421
+     - 88
+     - 119
+     - 57
+     - 67
    * - checks
      - ``elab``
-     - 21
+     - 4
+     - 4
+     - 2
+     - 2
    * - checks
      - ``formal``
-     - 200
+     - 233
+     - 269
+     - 129
+     - 135
    * - checks
      - ``mutant-proofs``
-     - 228
+     - 86
+     - 148
+     - 66
+     - 73
    * - checks
      - ``mutants``
-     - 93
+     - 62
+     - 278
+     - 211
+     - 199
    * - checks
      - ``garner-fault``
+     - 7
+     - 21
+     - 14
      - 13
+   * - both
+     - ``make ci``, whole
+     - 721
+     - 2,201
+     - 4,386
+     - 4,229
+
+
+On two cores the check lane ends after 839 s, and ``test-sims`` (1,778 s)
+and ``coverage`` (405 s) set the time. The longest chain of either run is
+the build of the default top-level model with coverage followed by its
+coverage tests. No test is left out on machines with fewer cores. A
+validation run of the same tree on 8 cores, at the lowest priority beside
+equivalence proofs, took 1,038 s.
+

@@ -76,7 +76,8 @@ checks (`lint`, `elab`, `formal`, `mutant-proofs`, `mutants`,
 `garner-fault`), with as many jobs as the cores it may use, and prints the
 wall and CPU time of every phase and the CPU time of the whole run
 (doc/verification.rst, Run time). Both blocks are covered where a target
-names them. Each test runs under one simulator only. A top-level test that
+names them. `.ci/run` took 725 s on an idle 8-core machine and 2,205 s
+limited to two cores (`taskset -c 0,1`). Each test runs under one simulator only. A top-level test that
 has a coverage twin of the same seed runs only in `make coverage`, under
 Verilator, and every testbench still runs under both simulators.
 
@@ -345,7 +346,7 @@ memory model low at random on a quarter of the cycles:
 | Pass-2 read rate, N = 2^13, 4 lanes, 2 limbs, forward / inverse (beats a cycle) | 0.319 / 0.303 | measured | ntt_layout_read_rate (`make test`) |
 | Pass-2 read rate, N = 2^13, 4 lanes, 8 limbs, forward (beats a cycle) | 0.319 | measured | ntt_layout_rate_pass2 (`make test-long`) |
 | Pass-2 read rate, N = 2^12, 8 lanes, 2 limbs, forward / inverse (beats a cycle) | 0.504 / 0.500 | measured | ntt_n12l8_read_rate (`make test`) |
-| Line and branch coverage of rtl/frs_ntt_*.v, cover points of the block | 100% of lines (1,356 of 1,356), 100% of branches (605 of 605), 63 of 63 cover points, 2 lines excluded | at least 90% each, every cover point | `make coverage` |
+| Line and branch coverage of rtl/frs_ntt_*.v, cover points of the block | 100% of lines (1,349 of 1,349), 100% of branches (603 of 603), 63 of 63 cover points, 2 lines excluded | at least 90% each, every cover point | `make coverage` |
 
 Synthesis for ASAP7 (RVT, slow corner) at 2.60 ns with the 80 ps setup
 uncertainty, slack by the synthesis tool's layout estimate:
