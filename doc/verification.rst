@@ -1342,11 +1342,8 @@ start in order of their recorded build time plus the longest test that needs
 them. Every run writes the wall and CPU time of each test and model build to
 ``times.tsv`` in its build folder, and ``make test-times`` generates
 ``dv/test_times.tsv`` from those of ``make ci`` with ``dv/update_times.py``.
-The table is not edited by hand. It now holds every test of ``test-sims``,
-``cov_registers``, and the models of the Verilator tests of ``test-sims`` and
-of the default top level, each run one at a time on a loaded machine. The
-other coverage tests and models are ordered by their time limits until the
-table is regenerated after a whole run.
+The table is not edited by hand. It now holds every test and model build
+of the idle 8-core run recorded under Measured runs.
 
 Each test runs once
 ~~~~~~~~~~~~~~~~~~~
