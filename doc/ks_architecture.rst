@@ -10,8 +10,11 @@ own stream in order. Every dependency between the streams is resolved by
 data, not by the sequencer: a read of scratch data waits in the read engine
 for its B watermark, an accumulator load waits for the accumulator's last
 product, and a raised limb waits in the transform unit until the
-accumulator unit takes it. The sequencer therefore only generates commands
-and waits at the end of a job for every unit to be idle.
+accumulator unit takes it. The sequencer therefore only generates commands,
+with one generator a stream that stalls only on its own unit, and waits at
+the end of a job for every unit to be idle. A single generator in one
+global order would deadlock, because a transform command that waits for a
+conversion would block the conversion command behind it.
 
 ::
 
@@ -127,12 +130,14 @@ Transform stream, one command per line:
 
 1. For i = 0 to L - 1: inverse, limb id i, scaled, load d_i from memory
    (area INPUT, limb i), unload to memory Y_i. Step 1.
-2. For k = 0 to K - 1: for j = 0 to dnum - 1: forward, limb id 24 + k, load
-   E_(j,p_k) with watermark (bconv, end of P conversion j), unload to mac.
-   After the last j, first the next target's first transform (E_(0,p_(k+1)),
-   or after p_(K-1) the first E limb of q_0, E_(1,q_0), when dnum > 1), then
-   inverse, limb id 24 + k, scaled, load accumulator, unload to memory
-   W_(0,k), and the same for W_(1,k). Step 2.
+2. For k = 0 to K - 1: for j = 0 to dnum - 1, except j = 0 when k > 0
+   (issued early, below): forward, limb id 24 + k, load E_(j,p_k) with
+   watermark (bconv, end of P conversion j), unload to mac. After the last
+   j, first the next target's first transform (E_(0,p_(k+1)), or after
+   p_(K-1) the first E limb of q_0, E_(1,q_0), when dnum > 1), then inverse,
+   limb id 24 + k, scaled, load accumulator, unload to memory W_(0,k), and
+   the same for W_(1,k). Step 2, except the early E_(1,q_0), which is step
+   4.
 3. For i = 0 to L - 1: for every digit j other than the digit of q_i, in
    increasing j: forward, limb id i, load E_(j,q_i) with watermark (bconv,
    end of Q conversion j), unload to mac (E_(1,q_0) was issued in step 2).
@@ -152,7 +157,9 @@ Accumulator stream:
    RAISED from xform for each other digit in increasing order, LAST on the
    last contribution (the direct one when dnum = 1); then COMBINE part 0 to
    output u_(0,i); then, when i < L - 1, the direct RAISED of q_(i+1); then
-   COMBINE part 1 to u_(1,i).
+   COMBINE part 1 to u_(1,i). Only q_0 has its direct RAISED at the head of
+   its group, because every later one was issued between the combines of
+   the target before it.
 
 The direct RAISED of q_(i+1) sits between the two combines so that its
 products run on the spare accumulator while the transform unit works on
@@ -162,14 +169,14 @@ Conversion stream:
 
 1. Step 1, P conversions: for j, S = cnt_j sources Y_(lo_j) onward (limb
    ids lo_j onward), T = K targets E_(j,p_0) onward (limb ids 24 onward),
-   matrix base mb_j, watermark (xform, (lo_j + cnt_j) N/64).
+   matrix base mb_j, SKIP_LEN 0, watermark (xform, (lo_j + cnt_j) N/64).
 2. Step 2, Q conversions: for j with L - cnt_j > 0, the same sources,
    T = L - cnt_j targets E_(j,q_t) in scratch order, limb ids from 0 with
    the skip (SKIP_AT lo_j, SKIP_LEN cnt_j), matrix base mb_j + K cnt_j,
    watermark (xform, L N/64).
 3. Step 3, ModDown conversions: for c = 0, 1, S = K sources W_(c,0) onward
    (limb ids 24 onward), T = L targets Z_(c,0) onward (limb ids 0 onward),
-   matrix base md, watermark (xform, (L + 2K - 1 + c) N/64).
+   matrix base md, SKIP_LEN 0, watermark (xform, (L + 2K - 1 + c) N/64).
 
 Every command carries the step it belongs to, and the units pass it to
 their read and write commands, so an error reports the step of the data
@@ -198,9 +205,11 @@ The sequencer drives these to every unit:
      - ceil(L/α), valid from job_start
 
 Every unit reports ``*_idle``, high when it holds no command, no data and no
-operation of the current job. The sequencer writes a completion entry only
-when every idle is high and stop has been seen by every unit for at least
-one cycle.
+operation of the current job. Idle falls in the cycle in which a unit takes
+a command. The sequencer writes the completion entry of a job that ran to
+its end when every stream has issued its last command and every unit has
+been idle for four cycles, and that of a stopped job when every unit has
+been idle for four cycles with stop high.
 
 Unit interfaces
 ---------------
@@ -228,7 +237,9 @@ frs_ks_dma_rd
 Six clients, numbered by ``FRS_KS_RDC_*``. Each has a command queue and a
 receive buffer. A command is split into INCR bursts of at most 16 beats that
 never cross 4 KiB. A burst is issued only when its client's buffer has room
-for all its beats, at most 16 bursts and 256 beats are in flight, and
+for all its beats (buffers of 16 beats for setup, 256 for the transform
+and conversion clients and 128 for each key and the direct client, so that
+every data client can keep its share of 200 cycles of latency in flight), at most 16 bursts and 256 beats are in flight, and
 ``m_axi_rready`` is high whenever a burst is outstanding. A command with
 WM_EN waits at the head of its client's queue until ``b_count[client]`` of
 the write engine reaches WM_COUNT. The clients are served round robin among
@@ -249,8 +260,9 @@ frs_ks_dma_wr
 
 Three clients (``FRS_KS_WRC_*``). Each has a command queue and a data buffer
 of at least two bursts. AW is issued only when every W beat of the burst is
-held, at most 8 bursts await B, and W beats follow AW order. The client of
-every AW is recorded in order and B responses are counted per client in
+held, at most 8 bursts await B, and W beats follow AW order. Bursts never cross a 512-byte boundary, so a limb
+is always N/64 bursts of 16 beats, which the watermark counts rely on. The
+client of every AW is recorded in order and B responses are counted per client in
 ``b_count_*``, cleared at job_start. Ports: the AXI4 write channels, the
 three client ports, the three counts, ``wr_err_valid``, ``wr_err_resp``,
 ``wr_err_area``, ``wr_err_step`` (of the burst whose B failed), ``job_start``,
@@ -398,6 +410,9 @@ writes (FIRST) or adds the two products into the target's accumulator
 pair. The first RAISED of a target waits until two accumulators are free.
 After the LAST RAISED of a P target, the pair is queued for loading, and the
 transform unit's next two accumulator loads take part 0 and then part 1.
+Loads are served from the queue independently of the command path, so a
+RAISED waiting for two free accumulators never blocks the load that frees
+one.
 After the LAST RAISED of a Q target, the pair waits for the two COMBINE
 commands. COMBINE part c reads the NTT(z) quads from the transform unit and
 the accumulator of part c, computes (acc C1 - NTT(z) C2) R^-1 mod q, and
@@ -465,3 +480,53 @@ specification. SUBMIT pushes ``{tag, cfg, in, key, prm, scr, out}``
 sequencer, and CPL_POP pops the 8-entry completion queue. Its counter inputs
 are ``running``, ``lane_busy``, ``conv_busy``, and the R and W handshakes of
 ``m_axi``.
+
+Budgets
+-------
+
+The figures are for N = 2^16, L = 24, K = 8, α = 8 (dnum = 3) on the default
+build, with 200-cycle read latency and every ready and valid of the memory
+low on a quarter of the cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Estimate
+   * - transforms
+     - L + K(dnum + 2) + L(dnum + 1) = 160, each N logN / (2 NUM_BF) = 65,536
+       lane cycles, 10.49M lane cycles in all
+   * - reads
+     - 424 limbs (Y is read twice), 6.95M beats
+   * - writes
+     - 208 limbs, 3.41M beats
+   * - conversion products
+     - step 1: N L K = 12.6M, step 2: 25.2M, step 3: 25.2M, at 4 K_MAX a
+       cycle
+   * - step 2 traffic
+     - unloading one raised limb and loading the next takes 48k beats in a
+       65.5k-cycle transform, 0.73 of the 0.75 beats a cycle available
+   * - step 4
+     - in the slot of Z_1(i) the direct d_(i+1) (49k beats with its keys)
+       and the next E load need about 65k beats, so the combine and the
+       following load slip by about 21k cycles a target, about 0.5M cycles
+       a job
+   * - exposed time
+     - the last digit's P conversion (about 0.2M cycles), step 3 (about
+       1.05M cycles less the first Q target's transforms) and the step-4
+       slip
+   * - job
+     - about 12.0M cycles, about 87% lane utilization
+   * - setup
+     - about 12k products at α = 8 (matrix, P̂ products, 56 inverses of
+       about 71 products each, PSI_ORDER squarings and the first table),
+       far under 50,000 cycles
+   * - storage
+     - transform buffer 2 × 2^16 × 36 = 4.7 Mbit, accumulators 3 × 2^16 × 36
+       = 7.1 Mbit, read buffers 912 beats (233 kbit), tiles 147 kbit,
+       matrix 34 kbit, twiddle tables 2 × 2 × 512 × 36 per lane copy
+
+Unloading a raised limb at two coefficients a cycle and loading the next
+fit within one transform from log N 14 up. At log N 12 and 13 they do not
+at 0.75 beats a cycle, and the lanes wait there. No target is set at those
+sizes.

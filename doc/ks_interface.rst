@@ -286,7 +286,8 @@ The areas, in bytes, are:
    * - key
      - [key, key + 16N dnum (KL + K))
    * - parameter array
-     - [prm, prm + 16(KL + K))
+     - [prm, prm + 32 ceil((KL + K)/2)), the entries rounded up to whole
+       32-byte beats
    * - scratch
      - [scr, scr + 8N (dnum (L + K) + 2K + 2L))
    * - output
@@ -322,7 +323,11 @@ key) the job computes:
 6. u_(c,i) = (acc_(c,q_i) - NTT(z_(c,i))) P^-1 mod q_i.
 
 No correction term is added in either conversion, so the result is exactly
-defined by these sums. Inverses are taken modulo a single limb's modulus.
+defined by these sums. Every inverse is taken modulo a single limb's
+modulus. N^-1 mod t is q - (q - 1)/N, which is exact for every q = 1 mod
+2N. The inverses D̂_(j,i)^-1 mod q_i, P̂_k^-1 mod p_k and P^-1 mod q_i are
+computed as x^(t-2) mod t and checked by multiplying back (Parameter
+checks).
 
 Memory formats
 --------------
@@ -544,10 +549,20 @@ read bursts are accepted and dropped, the write bursts whose address has
 been issued complete and their responses are collected, and the job then
 completes with the first error or abort that occurred. The completion entry
 is written within 256 cycles after the last of these responses, when a
-completion slot is free. Writes made before the stop stay in memory. If
-several occur in the same cycle, the order is: a bus error on R,
-INPUT_RANGE, a bus error on B, PARAM, ABORT. A later error of the same job
-is not reported.
+completion slot is free. Writes made before the stop stay in memory.
+
+The job completes with the first error or abort that the block takes. An
+event is taken at most 8 cycles after it occurs at the ports (the failing R
+beat or word, the failing B response, the accepted ABORT write), so when two
+events of a job occur within 8 cycles of each other, either may be
+reported. A later error of the same job is not reported.
+
+When the block is idle, a submitted job leaves the job queue within 4 cycles
+of its SUBMIT write, and its validation takes at most 40 cycles. A job whose
+last write has its B response completes within 64 cycles, when a completion
+slot is free. An ABORT taken after the last B response of a job and before
+its completion entry is written may complete the job with ABORTED or with
+its own status, and its output is complete in memory either way.
 
 Memory ordering
 ---------------
@@ -570,7 +585,9 @@ never crosses a 4 KiB boundary, and writes carry full strobes. ``arid`` and
 ``awid`` are 0, ``arcache`` and ``awcache`` 0b0011, and ``arprot`` and
 ``awprot`` 0. Bursts are of 1 to 16 beats. At most 16 read bursts and 256
 read beats, and at most 8 write bursts, are outstanding, and
-``m_axi_rready`` is high whenever a read burst is outstanding. The W beats of
+``m_axi_rready`` is high whenever a read burst is outstanding. A burst
+never crosses a 512-byte boundary, so the bursts of a limb are 16 beats
+each, and the parameter entries are read in bursts of 1 to 16 beats. The W beats of
 a burst are presented no earlier than the cycle its ``m_axi_awvalid`` rises,
 and W beats follow the order of the AW requests. Within a limb the beats are
 in address order.
@@ -593,7 +610,8 @@ Measured figures
    * - butterfly utilization
      - PERF_LANE_BUSY over the cycles from the SUBMIT write to the
        completion entry, for a job submitted to an idle block at N = 2^16, L = 24, K = 8, α = 8 on the default build,
-       with 200-cycle read latency and every ready and valid output of the
+       with 200-cycle read latency, write responses 1 to 40 cycles after the
+       last W beat of their burst, and every ready and valid output of the
        memory model low at random on a quarter of the cycles
      - at least 80%
    * - setup cycles
