@@ -118,5 +118,5 @@ gls-ntt: $(SIGNOFF_DIR)/gls/frs_ntt_top_gates.v $(SIGNOFF_DIR)/gls/libntt_model.
 	  +test=$(GLS_NTT_TEST) $(GLS_NTT_PLUSARGS),frs_ntt_top)
 
 reset-x-ntt: $(SIGNOFF_DIR)/gls/frs_ntt_top_gates.v
-	$(call gls_run,ntt_reset_x_1,dv/gls/ntt_reset_x_gates.f,--top tb_ntt_reset_x --seed 1 +reset_cycles=1,frs_ntt_top)
-	$(call gls_run,ntt_reset_x_8,dv/gls/ntt_reset_x_gates.f,--top tb_ntt_reset_x --seed 1 +reset_cycles=8,frs_ntt_top)
+	$(call gls_run,ntt_reset_x_1,dv/gls/ntt_reset_x_gates.f,--top tb_reset_x --seed 1 +reset_cycles=1,frs_ntt_top)
+	$(call gls_run,ntt_reset_x_8,dv/gls/ntt_reset_x_gates.f,--top tb_reset_x --seed 1 +reset_cycles=8,frs_ntt_top)
