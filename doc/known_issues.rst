@@ -174,11 +174,6 @@ not done or are weak.
        the engines' own counters.
      - A window that is full only inside an engine, with a burst in the AR
        register not yet accepted, is not counted as full.
-   * - The perf test compares the counters with the monitor's totals, which
-       the reset between the tests of one simulation does not clear.
-     - perf passes only as the first test of a comma-separated run, and
-       fails with PERF_RD_BEATS far below the beats seen otherwise. The
-       coverage runs put it first.
    * - The register block, queues and sequencer have no unit bench.
      - They are tested through the top-level list only, so their mutant rows
        run the slower top-level tests.
@@ -201,13 +196,28 @@ not done or are weak.
      - The main list runs under Verilator in its three multi-test runs,
        and the coverage runs of ``make coverage`` run under Verilator too.
        The long tests were left to the simulator to keep ``make ci`` short.
-   * - The setup unit has no stop drain counter. It relies on the sequencer
-       keeping ``setup_start`` low for 9 cycles after a stop that found setup
-       busy (``a_start_after_stop``), and no test comes close to that spacing.
-     - In the top-level tests the read engine drains for much longer than
-       9 cycles under ``stop``, so the shortest spacing is never reached. The
-       argument is given in Four-step NTT block microarchitecture, section
-       frs_ntt_setup, Stop.
+   * - The restart suite of the setup bench finds its phases by reading
+       ``state_reg``, ``rev_reg``, ``slot_reg`` and ``load_reg`` of
+       ``frs_ntt_setup_check`` and ``state_reg``, ``limb_reg``, ``run_reg``,
+       ``count_reg`` and ``pending_reg`` of ``frs_ntt_setup_table`` by name,
+       and repeats their state encodings.
+     - A change of those names or states must be made in the bench too. A
+       phase that is no longer reached fails the test, but a phase whose
+       encoding moved to another state would be tested in the wrong place.
+   * - The layout, the routed-netlist proofs, the gate-level test, the
+       synthesis of the default build and the coverage figures of the block
+       are of the setup RTL before the live lines of ``frs_ntt_setup``.
+     - The layout build was synthesized again from the current RTL
+       (``make synth-ntt-pnr``, +1 ps, 300,046 cells), the 22 jobs of
+       ``make equiv-ntt-synth`` proved its netlist against the RTL (the
+       longest in 96 s, on a loaded machine) and ``make reset-x-ntt``
+       passed on it. ``make pnr-ntt``, ``make equiv-ntt-pnr``,
+       ``make gls-ntt``, ``make synth-ntt-full``, ``make coverage`` and
+       the whole ``.ci/run`` were not run again.
+   * - The reset testbench shared by both blocks has run on their
+       synthesized netlists only.
+     - Both routed netlists passed the two benches it replaced, which
+       made the same checks (Gate-level testbenches, Reset from X).
    * - The corner turn of the unload path holds 2 + ceil(29 / tile cycles)
        tiles (3 at 16 lanes, 27 kbit) where the plan budgeted two (18 kbit).
      - Two tiles cannot keep one beat a cycle, because a tile's last factor

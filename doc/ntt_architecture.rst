@@ -163,9 +163,9 @@ Sequencer and setup:
    * - setup_idle
      - in
      - 1
-     - no parameter read outstanding and no table build running. Up to
-       12 cycles of multiplier results of a stopped job can still land,
-       and are never read (frs_ntt_setup, Stop)
+     - no parameter read outstanding, no table build running and no
+       operation of the job in a multiplier. A job can start in any cycle
+       with setup_idle high and stop low (frs_ntt_setup, Stop)
    * - stop
      - out
      - 1
@@ -752,26 +752,29 @@ Stop
 
 While ``stop`` is high both units return to idle, the parameter command is
 withdrawn, beats are ignored, and no table write or ``tbl_ready`` is made.
-``setup_idle`` rises in the cycle after the first stop cycle, while the
-multipliers may still hold operations of the abandoned job. Their results
-are written into slot or file registers of the next job only before that
-job loads them, for the following reasons:
 
-* The last Montgomery operation of the check unit is issued in the first stop
-  cycle, and its result is written 12 cycles later (``FRS_MONT_LAT``).
-* The check unit loads its first slot at least 4 cycles after
-  ``setup_start``, because the parameter command and at least one beat come
-  first.
-* After a stop that found setup busy, the sequencer holds ``stop`` for at
-  least 3 cycles (idle must be seen in two cycles) and then passes through
-  six states before ``ST_SETUP``. ``setup_start`` therefore comes at least
-  9 cycles after the first stop cycle, and the first load 13 cycles after it.
-* The table unit starts only after a complete check phase of the new job,
-  and it marks a file entry valid only from a result that arrives while its
-  program runs.
+Each of the four multipliers of the unit has a live line beside it, a shift
+register as long as the multiplier's latency that marks the operations of the
+running job: the Newton multiplier (3 cycles) and the Montgomery multiplier
+(12 cycles, ``FRS_MONT_LAT``) of the check unit, and the side and chain
+multipliers of the table unit. An operation enters the line when it is
+issued, and ``stop`` clears every line. A result is written into a slot, the
+value file or a table only when its bit leaves the line set, so the results
+of a stopped job are dropped even though they still leave the multipliers
+for up to 12 cycles. ``setup_idle`` requires every line to be empty as well
+as both state machines to be idle. It rises in the cycle after the first
+stop cycle, and from then on nothing of the stopped job can reach the next
+one.
 
-The spacing of 9 cycles is a requirement on the sequencer and is asserted by
-``a_start_after_stop`` in the setup checker.
+A new job may therefore start in any cycle in which ``setup_idle`` is high
+and ``stop`` is low. The setup checker asserts this rule
+(``a_start_idle``), and the checkers of the check and table units assert
+that a live result is always a result of its multiplier and that a result
+is dropped only within the multiplier's latency after a stop cycle. The
+sequencer still passes through six states after ``stop`` falls before it
+raises ``setup_start``, but the unit does not depend on that spacing. The
+unit bench tests the shortest spacing with a restart after a stop in every
+phase of both units (Verification, Restart of the setup unit).
 
 frs_ntt_core
 ------------

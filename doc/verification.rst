@@ -49,6 +49,20 @@ fail for a reason already recorded are named with that reason in
 ``dv/known_failures.txt``. They still run and are reported, and they do not
 fail the run.
 
+``.ci/run`` installs the Debian packages of the build, creates a virtual
+environment in ``build/venv`` (or in ``CI_VENV``) with the ``python3`` that
+comes first on PATH, installs galois there and runs ``make ci`` with
+``PYTHON`` set to the interpreter of that environment. A distribution's own
+``python3`` refuses a pip install outside a virtual environment
+(``externally-managed-environment``), which is why the packages are not
+installed into it. Make targets given to ``.ci/run`` run in place of
+``make ci``. The install and ``make test-model`` were run this way from a
+clean clone with an empty HOME twice, once with the Python of the current
+PATH (3.11.7) and once with the distribution's ``python3`` (3.13.5) first on
+PATH, and a unit test then passed under the environment's interpreter in
+both. The whole ``.ci/run`` was not repeated after this change (Run time,
+Measured runs).
+
 Reference model
 ---------------
 
@@ -883,6 +897,50 @@ block proofs). The region ownership of reads, the read window, the read
 engine's stop drain, the next-limb rule and the job barrier are checked by
 the bound checkers in every simulation only.
 
+The monitor clears its read and write beat totals at every reset, together
+with the rest of its state, so ``perf`` compares the PERF counters with the
+traffic since the last reset in any position of a multi-test run.
+``ntt_perf_later`` runs it after ``smoke`` and ``abort``. Before the totals
+were cleared that run failed with PERF_RD_BEATS 4,100 against 12,228 beats
+seen.
+
+Restart of the setup unit
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The restart suite of the setup bench (``+suite=restart``) stops a job in
+each phase of both setup units and starts the next job in the first cycle
+that the unit's rule allows, with ``stop`` low and ``setup_idle`` high
+(Four-step NTT block microarchitecture, frs_ntt_setup, Stop). The bench
+finds the phases from the state registers of the check and table units.
+Its parameter engine answers at once in this suite, so the new job loads
+its slots while results of the stopped job can still leave the multipliers.
+Each new job (two limbs, the other direction) is checked against the C
+reference of the bench: the result of its check phase and every entry of
+both tables, the CONST entries included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Phases in which the stop falls
+   * - check unit
+     - parameter command, parameter beats, slot load, Newton steps 0, 3 and
+       7, the psi conversion (revolution 8) at each of its 16 slots, the
+       first, a middle and the last squaring, the store of the first and
+       of the last slot, the drain
+   * - table unit
+     - fetch, latch, the wait for a held buffer, the CONST writes, the LO,
+       HI_TW and HI_FAC runs, the flush, a pending ``tbl_ready``
+
+``setup_restart_n10`` stops for one cycle at logN 10, and
+``setup_restart_n13_stop3`` for three cycles at logN 13, the shortest stop
+of the sequencer. ``setup_restart_n10_verilator`` repeats the first under
+Verilator. All three pass. On a copy of the tree outside the repository
+with the setup RTL as it was before the live lines, the first fails after a
+stop at slots 0 to 7 of the psi conversion and the second after slots 0 to
+5, each time with a PSI_ORDER failure of limb 0 or 1 of the new job,
+because a psi R mod q of the stopped job overwrote the psi just loaded.
+
 Random streams of the four-step NTT block
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1442,14 +1500,16 @@ Verilation itself took 34 to 44 s of each build.
 Measured runs
 ~~~~~~~~~~~~~
 
-``.ci/run`` was run twice on the final tree of both blocks, each time from a
-clean clone with an empty HOME, on the same machine with 8 cores and 23 GiB
-of memory: once on the otherwise idle machine, and once limited to two cores
-by ``taskset -c 0,1`` while the other six cores stayed idle. Both passed,
-with 6,442 and 338 model cross-checks, 266 unit, top-level and long tests,
-87 coverage runs (100% of the lines and branches of both blocks, 42 and 63
-cover points), 26 formal proofs, 4 mutant proofs, 54 mutants killed, 4
-proved and 2 waived, and the Garner distance fault caught.
+``.ci/run`` was run twice on the tree of both blocks before the virtual
+environment of ``.ci/run``, the live lines of the setup unit and the tests
+that came with them, each time from a clean clone with an empty HOME, on the
+same machine with 8 cores and 23 GiB of memory: once on the otherwise idle
+machine, and once limited to two cores by ``taskset -c 0,1`` while the other
+six cores stayed idle. Both passed, with 6,442 and 338 model cross-checks,
+266 unit, top-level and long tests, 87 coverage runs (100% of the lines and
+branches of both blocks, 42 and 63 cover points), 26 formal proofs, 4 mutant
+proofs, 54 mutants killed, 4 proved and 2 waived, and the Garner distance
+fault caught.
 
 .. list-table::
    :header-rows: 1

@@ -133,9 +133,8 @@ module frs_ntt_setup #(
       .idle           (table_idle)
   );
 
-  // setup_idle can rise while a multiplier still holds operations of a stopped job. Their
-  // results land before the next job loads its slots, because the sequencer keeps
-  // setup_start low for 9 cycles after such a stop (a_start_after_stop).
+  // Stop drops every operation still in a multiplier (the live lines of both units), so a
+  // new job can start in any cycle in which setup_idle is high.
   assign setup_done = check_done;
   assign setup_fail = check_fail;
   assign setup_idle = check_idle && table_idle;

@@ -45,6 +45,7 @@ module frs_ntt_setup_check #(
   localparam BEATS_MAX = LIMBS / 2;
   localparam ENTRY_W = 2 * RW + 2;
   localparam MUL_LAT = `FRS_MUL36_LAT;
+  localparam MONT_LAT = `FRS_MONT_LAT;
 
   // revolutions of a wave: newton steps, conversion of psi, squarings, store
   localparam [3:0] LOAD_LAST = 4'd8;
@@ -269,6 +270,7 @@ module frs_ntt_setup_check #(
   reg [RW-1:0] nt_b_reg;
   reg [MUL_LAT-1:0] nt_line_odd_reg;
   reg [SLOT_W*MUL_LAT-1:0] nt_line_slot_reg;
+  reg [MUL_LAT-1:0] nt_live_reg;
 
   wire nt_issue = (state_reg == S_RUN) && (rev_reg <= REV_NEWTON_LAST);
   wire nt_out_valid;
@@ -283,7 +285,7 @@ module frs_ntt_setup_check #(
     if (!rst_n) begin
       nt_valid_reg <= 1'b0;
     end else begin
-      nt_valid_reg <= nt_issue;
+      nt_valid_reg <= nt_issue && !stop;
     end
   end
 
@@ -316,6 +318,7 @@ module frs_ntt_setup_check #(
   wire mm_out_valid;
   wire [RW-1:0] mm_out_p;
   wire [SLOT_W:0] mm_out_tag;
+  reg [MONT_LAT-1:0] mm_live_reg;
 
   frs_mont_mul #(
       .A_W  (RW),
@@ -333,6 +336,21 @@ module frs_ntt_setup_check #(
       .out_p    (mm_out_p),
       .out_tag  (mm_out_tag)
   );
+
+  // operations of the running job in each multiplier, by stage
+  // Stop clears both lines, so no result of a stopped job reaches a slot of the next job.
+  always @(posedge clk) begin
+    if (!rst_n || stop) begin
+      nt_live_reg <= {MUL_LAT{1'b0}};
+      mm_live_reg <= {MONT_LAT{1'b0}};
+    end else begin
+      nt_live_reg <= {nt_live_reg[MUL_LAT-2:0], nt_valid_reg};
+      mm_live_reg <= {mm_live_reg[MONT_LAT-2:0], mm_issue};
+    end
+  end
+
+  wire nt_result = nt_out_valid && nt_live_reg[MUL_LAT-1];
+  wire mm_result = mm_out_valid && mm_live_reg[MONT_LAT-1];
 
   // slot datapath
   wire [2*ENTRY_W-1:0] load_data = beat_rd_data;
@@ -383,7 +401,7 @@ module frs_ntt_setup_check #(
       end
     end
 
-    if (nt_out_valid) begin
+    if (nt_result) begin
       if (nt_odd) begin
         z_slot_reg[nt_slot] <= nt_out_p[RW-1:0];
       end else begin
@@ -391,7 +409,7 @@ module frs_ntt_setup_check #(
       end
     end
 
-    if (mm_out_valid) begin
+    if (mm_result) begin
       x_slot_reg[mm_out_tag[SLOT_W-1:0]] <= mm_out_p;
       if (mm_out_tag[SLOT_W]) begin
         psi_slot_reg[mm_out_tag[SLOT_W-1:0]] <= mm_out_p;
@@ -513,6 +531,7 @@ module frs_ntt_setup_check #(
   assign const_psi = st3_psim_reg;
   assign const_ninv = st3_ninv_reg;
 
-  assign idle = (state_reg == S_IDLE) && !st1_valid_reg && !st2_valid_reg && !st3_valid_reg;
+  assign idle = (state_reg == S_IDLE) && !st1_valid_reg && !st2_valid_reg && !st3_valid_reg
+      && !nt_valid_reg && !(|nt_live_reg) && !(|mm_live_reg);
 
 endmodule

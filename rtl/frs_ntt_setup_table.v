@@ -187,6 +187,7 @@ module frs_ntt_setup_table (
   wire        side_issue = program_on && op_valid && file_ok_reg[op_a] && file_ok_reg[op_b]
       && (!op_fac || lo_seeds_read);
   wire side_out_valid;
+  reg [`FRS_MONT_LAT-1:0] side_live_reg;
   wire [RW-1:0] side_out_p;
   wire [FILE_W-1:0] side_out_tag;
 
@@ -226,6 +227,7 @@ module frs_ntt_setup_table (
   reg [RW-1:0] step_value_reg;
 
   wire chain_out_valid;
+  reg [`FRS_MONT_LAT-1:0] chain_live_reg;
   wire [RW-1:0] chain_out_p;
   wire [TAG_W-1:0] chain_out_tag;
 
@@ -255,7 +257,7 @@ module frs_ntt_setup_table (
 
   // build sequence of one limb
   wire building = (state_reg == S_RUN) || (state_reg == S_FLUSH);
-  wire chain_write = chain_out_valid && building && !stop;
+  wire chain_write = chain_out_valid && chain_live_reg[`FRS_MONT_LAT-1] && building && !stop;
   wire chain_last = chain_write && chain_out_tag[TAG_W-1];
 
   always @(*) begin
@@ -363,7 +365,7 @@ module frs_ntt_setup_table (
         if (issue && (run_reg == RUN_LO) && (count_reg == {COUNT_W{1'b0}})) begin
           file_ok_reg[F_SEED_LO+:SLOTS] <= {SLOTS{1'b0}};
         end
-        if (side_out_valid && program_on) begin
+        if (side_out_valid && side_live_reg[`FRS_MONT_LAT-1] && program_on) begin
           file_ok_reg[side_out_tag] <= 1'b1;
         end
       end
@@ -386,8 +388,20 @@ module frs_ntt_setup_table (
       file_reg[F_UNIT]  <= {{(RW - 1) {1'b0}}, 1'b1};
       file_reg[F_POWER] <= const_psi;
     end
-    if (side_out_valid) begin
+    if (side_out_valid && side_live_reg[`FRS_MONT_LAT-1]) begin
       file_reg[side_out_tag] <= side_out_p;
+    end
+  end
+
+  // operations of the running job in each multiplier, by stage
+  // Stop clears both lines, so no result of a stopped job reaches the file or a table.
+  always @(posedge clk) begin
+    if (!rst_n || stop) begin
+      side_live_reg  <= {`FRS_MONT_LAT{1'b0}};
+      chain_live_reg <= {`FRS_MONT_LAT{1'b0}};
+    end else begin
+      side_live_reg  <= {side_live_reg[`FRS_MONT_LAT-2:0], side_issue};
+      chain_live_reg <= {chain_live_reg[`FRS_MONT_LAT-2:0], issue};
     end
   end
 
@@ -420,17 +434,18 @@ module frs_ntt_setup_table (
     end
   end
 
-  assign const_rd_en   = (state_reg == S_FETCH);
+  assign const_rd_en = (state_reg == S_FETCH);
   assign const_rd_limb = limb_reg;
 
-  assign tbl_we        = we_reg;
-  assign tbl_buf       = write_buf_reg;
-  assign tbl_kind      = kind_reg;
-  assign tbl_index     = index_reg;
-  assign tbl_data      = data_reg;
-  assign tbl_ready     = ready_reg;
+  assign tbl_we = we_reg;
+  assign tbl_buf = write_buf_reg;
+  assign tbl_kind = kind_reg;
+  assign tbl_index = index_reg;
+  assign tbl_data = data_reg;
+  assign tbl_ready = ready_reg;
   assign tbl_ready_buf = ready_buf_reg;
 
-  assign idle          = (state_reg == S_IDLE) && !we_reg && !pending_reg && !ready_reg;
+  assign idle = (state_reg == S_IDLE) && !we_reg && !pending_reg && !ready_reg
+      && !(|side_live_reg) && !(|chain_live_reg);
 
 endmodule

@@ -1,5 +1,7 @@
 +incdir+rtl
-dv/gls/tb_ntt_reset_x.sv
++define+RESET_X_TOP=frs_ntt_top
++define+RESET_X_ID=32'h4652534E
+dv/gls/tb_reset_x.sv
 dv/gls/frs_ntt_top_shell.sv
 syn/models/fakeregfile_128x64.v
 syn/models/fakeregfile_64x64.v

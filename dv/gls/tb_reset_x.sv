@@ -66,7 +66,9 @@ module tb_reset_x;
   logic [3:0]   m_axi_bid = 4'd0;
   logic         irq;
 
-  frs_top dut (
+  // the block's file list names its top or netlist shell and its ID value, and every top has
+  // these ports
+  `RESET_X_TOP dut (
     .clk           (clk),
     .rst_n         (rst_n),
     .s_axil_awvalid(s_axil_awvalid),
@@ -188,7 +190,7 @@ module tb_reset_x;
     for (cycle = 0; cycle < 8 && s_axil_rvalid !== 1'b1; cycle++)
       @(negedge clk);
     checks++;
-    if (s_axil_rvalid !== 1'b1 || s_axil_rdata !== 32'h4652_5343 || s_axil_rresp !== 2'd0) begin
+    if (s_axil_rvalid !== 1'b1 || s_axil_rdata !== `RESET_X_ID || s_axil_rresp !== 2'd0) begin
       fails++;
       $error("ID read: rvalid %b rdata %h rresp %b", s_axil_rvalid, s_axil_rdata, s_axil_rresp);
     end

@@ -28,18 +28,12 @@ module frs_ntt_setup_chk (
     input                          tbl_release_buf
 );
 
-  // the check unit loads its first slot 4 cycles after setup_start at the earliest, and the
-  // last Montgomery operation of a stopped job is issued in the first stop cycle
-  localparam START_GAP = `FRS_MONT_LAT - 3;
-
   // job state as seen on the ports
   logic       check_open;
   logic       passed;
   logic [1:0] free;
   logic [6:0] built;
   logic       cmd_sent;
-  logic       stop_last;
-  logic [4:0] stop_age;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -78,23 +72,6 @@ module frs_ntt_setup_chk (
         cmd_sent <= 1'b0;
       end else if (prm_cmd_valid && prm_cmd_ready) begin
         cmd_sent <= 1'b1;
-      end
-    end
-  end
-
-  // cycles since a stop found the setup busy
-  wire busy_stop = stop && !stop_last && !setup_idle;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stop_last <= 1'b0;
-      stop_age  <= START_GAP;
-    end else begin
-      stop_last <= stop;
-      if (busy_stop) begin
-        stop_age <= 5'd1;
-      end else if (stop_age < START_GAP) begin
-        stop_age <= stop_age + 5'd1;
       end
     end
   end
@@ -187,10 +164,9 @@ module frs_ntt_setup_chk (
     stop |=> !tbl_we && !tbl_ready && !prm_cmd_valid)
   else $error("%m: table or command traffic during stop");
 
-  a_start_after_stop :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    setup_start |-> !busy_stop && (stop_age >= START_GAP))
-  else $error("%m: setup_start %0d cycles after a stop of a busy setup", stop_age);
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) setup_start |-> setup_idle && !stop)
+  else $error("%m: setup_start while setup is busy or stopped");
 
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) setup_idle |-> !tbl_we && !prm_cmd_valid)

@@ -145,6 +145,9 @@ interface frs_ntt_mon (
     rd_beats_out = 0;
     wr_beats_out = 0;
     follow_areas = 0;
+    // the totals count from the last reset, as the PERF counters do
+    total_r = 0;
+    total_w = 0;
     start_job_state();
   endfunction
 

@@ -141,6 +141,7 @@ module tb_ntt_setup;
   logic [`FRS_NTT_AXI_DW-1:0] beat_queue[$];
   int beat_delay = 0;
   int prm_latency = 40;
+  bit prm_gaps = 1'b1;
 
   function automatic logic [`FRS_NTT_AXI_DW-1:0] make_beat(input int beat);
     logic [`FRS_NTT_AXI_DW-1:0] data;
@@ -163,7 +164,7 @@ module tb_ntt_setup;
       prm_cmd_ready <= 1'b0;
       beat_queue.delete();
     end else begin
-      prm_cmd_ready <= ($urandom_range(0, 3) != 0);
+      prm_cmd_ready <= !prm_gaps || ($urandom_range(0, 3) != 0);
       if (prm_cmd_valid && prm_cmd_ready) begin
         cmd_count++;
         if (prm_cmd_addr != setup_prm_addr) begin
@@ -180,7 +181,7 @@ module tb_ntt_setup;
       end
       if (beat_delay > 0) begin
         beat_delay--;
-      end else if ((beat_queue.size() != 0) && ($urandom_range(0, 3) != 0)) begin
+      end else if ((beat_queue.size() != 0) && (!prm_gaps || ($urandom_range(0, 3) != 0))) begin
         prm_valid <= 1'b1;
         prm_data  <= beat_queue.pop_front();
       end
@@ -262,13 +263,6 @@ module tb_ntt_setup;
 
   always @(posedge clk) begin
     tbl_release <= 1'b0;
-    if (setup_start || stop) begin
-      core_holds[0] = 1'b0;
-      core_holds[1] = 1'b0;
-      ready_cycle.delete();
-      clear_buffer(0);
-      clear_buffer(1);
-    end
     if (rst_n && tbl_we) begin
       if (core_holds[tbl_buf]) begin
         fail_msg($sformatf("table write into buffer %0d held by the core", tbl_buf));
@@ -299,6 +293,15 @@ module tb_ntt_setup;
       core_holds[tbl_ready_buf] = 1'b1;
       ready_cycle.push_back(cycle);
       ready_count++;
+    end
+
+    // a table made ready in the first stop cycle is checked before the core drops it
+    if (setup_start || stop) begin
+      core_holds[0] = 1'b0;
+      core_holds[1] = 1'b0;
+      ready_cycle.delete();
+      clear_buffer(0);
+      clear_buffer(1);
     end
 
     // the core uses the limbs in order and holds each for a while
@@ -452,6 +455,136 @@ module tb_ntt_setup;
     $display("stop after %0d cycles: %0d tables were ready", after, ready_count);
   endtask
 
+  // A job is stopped in a given phase and a new one starts in the first cycle that the new
+  // rule allows, with stop low and setup_idle high. The parameter engine answers at once, so
+  // the new job loads its slots as early as it can, while results of the stopped job could
+  // still leave the multipliers. The phases are found from the state of both units.
+  localparam int CHK_CMD = 1;
+  localparam int CHK_BEATS = 2;
+  localparam int CHK_LOAD = 3;
+  localparam int CHK_RUN = 4;
+  localparam int CHK_DRAIN = 5;
+  localparam int TBL_FETCH = 1;
+  localparam int TBL_LATCH = 2;
+  localparam int TBL_WAIT = 3;
+  localparam int TBL_CONST = 4;
+  localparam int TBL_RUN = 5;
+  localparam int TBL_FLUSH = 6;
+  localparam int REV_CONVERT = 8;
+
+  typedef enum int {
+    P_CMD,
+    P_BEATS,
+    P_LOAD,
+    P_RUN,
+    P_DRAIN,
+    P_TBL_STATE,
+    P_TBL_RUN,
+    P_TBL_PENDING
+  } phase_e;
+
+  int stop_cycles = 1;
+
+  function automatic bit in_phase(input phase_e phase, input int a, input int b, input int c);
+    case (phase)
+      P_CMD: return dut.u_check.state_reg == CHK_CMD;
+      P_BEATS: return dut.u_check.state_reg == CHK_BEATS;
+      P_LOAD: return (dut.u_check.state_reg == CHK_LOAD) && (dut.u_check.load_reg == a);
+      P_RUN:
+      return (dut.u_check.state_reg == CHK_RUN) && (dut.u_check.rev_reg == a)
+          && (dut.u_check.slot_reg == b);
+      P_DRAIN: return dut.u_check.state_reg == CHK_DRAIN;
+      P_TBL_STATE: return (dut.u_table.state_reg == a) && (dut.u_table.limb_reg == b);
+      P_TBL_RUN:
+      return (dut.u_table.state_reg == TBL_RUN) && (dut.u_table.limb_reg == a)
+          && (dut.u_table.run_reg == b) && (dut.u_table.count_reg == c);
+      P_TBL_PENDING: return dut.u_table.pending_reg && (dut.u_table.limb_reg == a);
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  task automatic restart_job(input string name, input int old_limbs, input phase_e phase,
+                             input int a, input int b, input int c);
+    longint wait_start;
+    longint stop_cycle;
+    prepare(job_logn, old_limbs, 0);
+    start_job();
+
+    // run the first job to the phase, then stop it
+    wait_start = cycle;
+    @(negedge clk);
+    while (!in_phase(phase, a, b, c)) begin
+      @(negedge clk);
+      if (cycle - wait_start > PHASE_TIMEOUT) begin
+        fail_msg($sformatf("phase %s never reached", name));
+        return;
+      end
+    end
+    stop = 1'b1;
+    stop_cycle = cycle;
+    repeat (stop_cycles) @(negedge clk);
+    stop = 1'b0;
+    beat_queue.delete();
+
+    // the next job as soon as setup is idle
+    while (!setup_idle) begin
+      @(negedge clk);
+      if (cycle - stop_cycle > 1000) begin
+        fail_msg($sformatf("setup does not go idle after a stop in %s", name));
+        return;
+      end
+    end
+    prepare(job_logn, 2, 1 - job_inverse);
+    ready_count    = 0;
+    released_count = 0;
+    hold_until     = 0;
+    cmd_count      = 0;
+    setup_inverse  = job_inverse[0];
+    setup_log_n    = job_logn[4:0];
+    setup_l        = job_limbs[6:0];
+    setup_prm_addr = {$urandom_range(0, 255), $urandom} & 40'hFF_FFFF_FFE0;
+    setup_start    = 1'b1;
+    $display("stop in %s: next job starts %0d cycles after the first stop cycle", name,
+             cycle - stop_cycle);
+    @(negedge clk);
+    setup_start = 1'b0;
+    finish_job();
+  endtask
+
+  task automatic restart_suite();
+    int store_rev = REV_CONVERT + 1 + job_logn;
+    prm_gaps    = 1'b0;
+    prm_latency = 0;
+
+    // check unit
+    restart_job("parameter command", 16, P_CMD, 0, 0, 0);
+    restart_job("parameter beats", 16, P_BEATS, 0, 0, 0);
+    restart_job("slot load", 16, P_LOAD, 4, 0, 0);
+    restart_job("first newton step", 16, P_RUN, 0, 5, 0);
+    restart_job("middle newton step", 16, P_RUN, 3, 9, 0);
+    restart_job("last newton step", 16, P_RUN, 7, 15, 0);
+    for (int slot = 0; slot < 16; slot++) begin
+      restart_job($sformatf("psi conversion, slot %0d", slot), 16, P_RUN, REV_CONVERT, slot, 0);
+    end
+    restart_job("first squaring", 16, P_RUN, REV_CONVERT + 1, 3, 0);
+    restart_job("middle squaring", 16, P_RUN, REV_CONVERT + 1 + job_logn / 2, 11, 0);
+    restart_job("last squaring", 16, P_RUN, store_rev - 1, 15, 0);
+    restart_job("store, first slot", 16, P_RUN, store_rev, 0, 0);
+    restart_job("store, last slot", 16, P_RUN, store_rev, 15, 0);
+    restart_job("drain", 16, P_DRAIN, 0, 0, 0);
+
+    // table unit
+    restart_job("table fetch", 3, P_TBL_STATE, TBL_FETCH, 0, 0);
+    restart_job("table latch", 3, P_TBL_STATE, TBL_LATCH, 1, 0);
+    restart_job("table wait for a buffer", 3, P_TBL_STATE, TBL_WAIT, 2, 0);
+    restart_job("table constants", 3, P_TBL_STATE, TBL_CONST, 0, 0);
+    restart_job("LO run", 3, P_TBL_RUN, 0, 0, 3);
+    restart_job("HI_TW run", 3, P_TBL_RUN, 1, 1, 20);
+    restart_job("HI_FAC run", 3, P_TBL_RUN, 2, 2, 0);
+    restart_job("table flush", 3, P_TBL_STATE, TBL_FLUSH, 1, 0);
+    restart_job("tbl_ready pending", 3, P_TBL_PENDING, 1, 0, 0);
+  endtask
+
   initial begin
     string suite;
     int logn;
@@ -466,6 +599,7 @@ module tb_ntt_setup;
     void'($value$plusargs("hold_min=%d", hold_min));
     void'($value$plusargs("hold_max=%d", hold_max));
     void'($value$plusargs("latency=%d", prm_latency));
+    void'($value$plusargs("stop_cycles=%d", stop_cycles));
 
     wait_cycles(5);
     rst_n <= 1'b1;
@@ -503,6 +637,10 @@ module tb_ntt_setup;
         stop_job(logn, limbs, 6000);
         stop_job(logn, limbs, 9000);
         run_job(logn, limbs, inverse, F_NONE, 0);
+      end
+      "restart": begin
+        job_logn = logn;
+        restart_suite();
       end
       default: fail_msg({"unknown suite ", suite});
     endcase

@@ -68,18 +68,24 @@ lists the gaps and weaknesses.
 
 ## Building and testing
 
-The test command is `make ci`. `.ci/run` installs the packages it needs and
-runs it. `make ci` runs the first nine targets of this table in two lanes
-side by side, the simulations (`test-model`, then `test-sims`, which runs
-`make test` and `make test-long` in one pool, then `coverage`) and the
-checks (`lint`, `elab`, `formal`, `mutant-proofs`, `mutants`,
-`garner-fault`), with as many jobs as the cores it may use, and prints the
-wall and CPU time of every phase and the CPU time of the whole run
-(doc/verification.rst, Run time). Both blocks are covered where a target
-names them. `.ci/run` took 725 s on an idle 8-core machine and 2,205 s
-limited to two cores (`taskset -c 0,1`). Each test runs under one simulator only. A top-level test that
-has a coverage twin of the same seed runs only in `make coverage`, under
-Verilator, and every testbench still runs under both simulators.
+The test command is `make ci`. `.ci/run` installs the Debian packages it
+needs, creates a Python virtual environment in `build/venv` (or `CI_VENV`)
+with the `python3` of the PATH, installs galois there and runs `make ci`
+with `PYTHON` set to that environment's interpreter, so it also works where
+`python3` is the distribution's own, which refuses pip installs. Make
+targets given to `.ci/run` run instead of `make ci`. `make ci` runs the
+first nine targets of this table in two lanes side by side, the simulations
+(`test-model`, then `test-sims`, which runs `make test` and `make test-long`
+in one pool, then `coverage`) and the checks (`lint`, `elab`, `formal`,
+`mutant-proofs`, `mutants`, `garner-fault`), with as many jobs as the cores
+it may use, and prints the wall and CPU time of every phase and the CPU time
+of the whole run (doc/verification.rst, Run time). Both blocks are covered
+where a target names them. `.ci/run` took 725 s on an idle 8-core machine
+and 2,205 s limited to two cores (`taskset -c 0,1`), on the tree before the
+virtual environment and the restart tests of the NTT setup unit, and has not
+been run whole since. Each test runs under one simulator only. A top-level
+test that has a coverage twin of the same seed runs only in `make coverage`,
+under Verilator, and every testbench still runs under both simulators.
 
 | Target | What it does |
 |---|---|
@@ -247,7 +253,11 @@ proofs, in 1,428 s of wall time.
 
 `make gls` (`ntt_n10_l3_signed`, every scratch and output word checked) and
 `make reset-x` (resets of 1 and 8 cycles) pass on the routed netlist, in
-22 s, 4 s and 2 s.
+22 s, 4 s and 2 s, the reset test with the Forsterite-CRT bench from before
+it served both blocks. The shared reset bench (Gate-level testbenches, Reset from X) passes
+both resets on the synthesized netlist of `make synth-pnr` of the current
+RTL, in 13 s and 16 s on a loaded machine, and has not been run on the
+routed netlist.
 
 ## Four-step NTT block
 
@@ -316,10 +326,23 @@ This is release 1.0 of the block, and its VERSION register reads
 0x00010000. Every feature of its interface specification is built and
 tested, and no data corruption or hang is known. Its layout build is laid
 out whole by `make pnr-ntt` (syn/pnr/README.rst gives both runs), and every
-job of `make signoff-ntt` passes on the final RTL:
-each unit and part of the synthesized and of the routed netlist is proved
-against the RTL, and the gate-level test and the reset test from X pass on
+job of `make signoff-ntt` passed on the RTL before the live lines of the
+setup unit:
+each unit and part of the synthesized and of the routed netlist was proved
+against the RTL, and the gate-level test and the reset test from X passed on
 the routed netlist. doc/known_issues.rst keeps the gaps.
+
+A stop now drops every operation that the setup unit's multipliers still
+hold, through a live line beside each multiplier, and `setup_idle` rises
+only when none is left, so a new job may start in any cycle with
+`setup_idle` high and `stop` low (Four-step NTT block microarchitecture,
+frs_ntt_setup, Stop). The unit bench restarts a job after a stop in every phase of the
+setup unit, and those restarts failed on the earlier RTL. The layout build
+of the current RTL was synthesized again (`make synth-ntt-pnr`, in the table
+below), proved against the RTL by `make equiv-ntt-synth`, and passes `make
+reset-x-ntt` with the shared reset bench. The layout, the proofs of the
+routed netlist, `make gls-ntt`, `make synth-ntt-full` and the coverage
+figures are of the earlier RTL and were not run again.
 
 | Block | Cells | Area (um^2) | WC setup | WC hold | BC setup | BC hold | Unrouted nets | Router DRC | Drawn DRC |
 |---|---|---|---|---|---|---|---|---|---|
@@ -334,7 +357,9 @@ the port delays of Forsterite-CRT. The flow took 578 s with 8 threads on
 an 8-core machine whose one-minute load averaged 8.9. `make gls-ntt` runs
 `logn_sweep` (logN 10 to 13 in both directions, every destination and
 scratch word checked) on the routed netlist in 60 s, and `make reset-x-ntt`
-passes with resets of 1 and 8 cycles.
+passed with resets of 1 and 8 cycles on it with the NTT copy of the reset
+bench. The shared reset bench passes both resets on the synthesized netlist
+of `make synth-ntt-pnr` of the current RTL, in 4 s and 6 s.
 
 Measured with 200-cycle read latency and every ready and valid output of the
 memory model low at random on a quarter of the cycles:
@@ -353,8 +378,9 @@ uncertainty, slack by the synthesis tool's layout estimate:
 
 | Build | Worst setup slack | Cells | Area | Make target |
 |---|---|---|---|---|
-| default (LOG_N_MAX 17, NUM_LANES 16) | +9 ps | 414,263 | 121,640 um^2 | `make synth-ntt-full` |
-| layout (LOG_N_MAX 13, NUM_LANES 4), parts kept for layout | +3 ps | 299,809 | 57,951 um^2 | `make synth-ntt-pnr` |
+| default (LOG_N_MAX 17, NUM_LANES 16), setup RTL before the live lines | +9 ps | 414,263 | 121,640 um^2 | `make synth-ntt-full` |
+| layout (LOG_N_MAX 13, NUM_LANES 4), parts kept for layout, setup RTL before the live lines (the netlist that was laid out) | +3 ps | 299,809 | 57,951 um^2 | `make synth-ntt-pnr` |
+| layout, parts kept for layout, current RTL | +1 ps | 300,046 | 57,975 um^2 | `make synth-ntt-pnr` |
 
 The pass-2 read rate at 4 and 8 lanes is limited by the lanes, not by the
 read window, which reaches 256 beats in flight at every build. The latest
