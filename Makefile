@@ -118,6 +118,39 @@ elab-ntt:
 	  echo "elab ntt $(cfg): $(NTT_PARAMS_$(cfg))"; \
 	  $(call ELAB_CMD,$(NTT_TOP),$(NTT_RTL_F),$(foreach p,$(NTT_PARAMS_$(cfg)),-G $(p)));)
 
+# key-switching engine
+KS_RTL_F := rtl/frs_ks.f
+KS_SVA_F := rtl/frs_ks_sva.f
+KS_TOP := frs_ks_top
+
+KS_CONFIGS := default layout small
+KS_PARAMS_default := LOG_N_MAX=16 L_MAX=24 K_MAX=8 NUM_BF=8
+KS_PARAMS_layout := LOG_N_MAX=12 L_MAX=6 K_MAX=2 NUM_BF=4
+KS_PARAMS_small := LOG_N_MAX=10 L_MAX=2 K_MAX=1 NUM_BF=2
+
+.PHONY: lint-ks-verilator lint-ks-slang elab-ks
+
+lint: lint-ks-verilator lint-ks-slang
+
+elab: elab-ks
+
+lint-ks-verilator:
+	@set -e; $(foreach cfg,$(KS_CONFIGS), \
+	  echo "lint (Verilator) ks $(cfg): $(KS_PARAMS_$(cfg))"; \
+	  verilator --lint-only -Wall -Irtl -f $(KS_RTL_F) --top-module $(KS_TOP) \
+	    $(addprefix -G,$(KS_PARAMS_$(cfg)));)
+
+lint-ks-slang:
+	@set -e; $(foreach cfg,$(KS_CONFIGS), \
+	  echo "lint (slang) ks $(cfg): $(KS_PARAMS_$(cfg))"; \
+	  slang --quiet -Irtl -f $(KS_RTL_F) -f $(KS_SVA_F) --top $(KS_TOP) \
+	    $(foreach p,$(KS_PARAMS_$(cfg)),-G $(p));)
+
+elab-ks:
+	@set -e; $(foreach cfg,$(KS_CONFIGS), \
+	  echo "elab ks $(cfg): $(KS_PARAMS_$(cfg))"; \
+	  $(call ELAB_CMD,$(KS_TOP),$(KS_RTL_F),$(foreach p,$(KS_PARAMS_$(cfg)),-G $(p)));)
+
 clean:
 	rm -rf $(BUILD)
 

@@ -55,3 +55,21 @@ synth-ntt-full:
 # the layout build also keeps the parts of PNR_NTT_KEEP (syn/pnr/ntt.mk)
 synth-ntt-pnr:
 	$(call SYNTH_BUILD_RULE,ntt-pnr,$(NTT_TOP),$(NTT_PARAMS_layout),$(addprefix keep=,$(SYNTH_NTT_UNITS) $(PNR_NTT_KEEP)))
+
+# key-switching engine, from its own file list, with its units kept
+SYNTH_KS_UNITS := frs_ks_regs frs_ks_queue frs_ks_seq frs_ks_setup frs_ks_dma_rd frs_ks_dma_wr \
+  frs_ks_xform frs_ks_mac frs_ks_bconv
+SYNTH_KS_COMMON = list=$(KS_RTL_F) list=rtl/frs_macros.f define=FRS_MACROS sdc=syn/frs.sdc \
+  reset=rst_n threads=$(SYNTH_THREADS)
+
+.PHONY: synth-ks synth-ks-full synth-ks-layout
+
+synth-ks: synth-ks-full synth-ks-layout
+
+synth-ks-full synth-ks-layout: SYNTH_COMMON = $(SYNTH_KS_COMMON)
+
+synth-ks-full:
+	$(call SYNTH_BUILD_RULE,ks-full,$(KS_TOP),$(KS_PARAMS_default),$(addprefix keep=,$(SYNTH_KS_UNITS)))
+
+synth-ks-layout:
+	$(call SYNTH_BUILD_RULE,ks-layout,$(KS_TOP),$(KS_PARAMS_layout),$(addprefix keep=,$(SYNTH_KS_UNITS)))
