@@ -7,6 +7,8 @@ SYNTH_KEEP_UNITS := keep=units
 # sign-off proves one by one
 SYNTH_KEEP_PARTS = $(addprefix keep=,$(PNR_KEEP))
 SYNTH_STAGES = stages=$(1)
+# kept modules built in place, with the times of the whole design
+SYNTH_KEEP_IN_PLACE := hierarchy=in_place
 
 # slack by the layout estimate, from the log: $(1) log, $(2) output file
 SYNTH_NOTE = tools/synth_note.sh $(1) > $(2)

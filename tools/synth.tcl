@@ -9,13 +9,14 @@ set files {}
 set params {}
 set defines {}
 set keep {}
+set hierarchy ports
 
 foreach word $argv {
   if {![regexp {^([a-z]+)=(.+)$} $word -> key value]} {
     error "synth.tcl: word not of the form key=value: $word"
   }
   switch -- $key {
-    top - out - sdc - threads - stages - reset { set $key $value }
+    top - out - sdc - threads - stages - reset - hierarchy { set $key $value }
     list { lappend lists $value }
     file { lappend files $value }
     param { lappend params $value }
@@ -29,6 +30,9 @@ foreach key {top out sdc} {
 }
 if {[llength $lists] + [llength $files] == 0} {
   error "synth.tcl: no source given"
+}
+if {$hierarchy ni {ports in_place}} {
+  error "synth.tcl: hierarchy=$hierarchy is neither ports nor in_place"
 }
 
 # units of frs_top, kept with the ports of the text so that each is proved alone
@@ -100,8 +104,10 @@ if {$reset ne {}} {
   set_reset_inputs $reset
 }
 
+# ports: each kept module is built once, apart, against its own estimate;
+# in_place: each is built where it stands, with the times of the whole design
 if {[llength $kept] > 0} {
-  set_keep_hierarchy -ports $kept
+  set_keep_hierarchy -$hierarchy $kept
 }
 
 set read_args [list -top $top]
