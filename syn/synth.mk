@@ -68,8 +68,12 @@ synth-ks: synth-ks-full synth-ks-layout
 
 synth-ks-full synth-ks-layout: SYNTH_COMMON = $(SYNTH_KS_COMMON)
 
+# the units are built in place: built apart, each sized its adders to an
+# estimate of its own, and the whole design missed the clock by up to 83 ps
 synth-ks-full:
-	$(call SYNTH_BUILD_RULE,ks-full,$(KS_TOP),$(KS_PARAMS_default),$(addprefix keep=,$(SYNTH_KS_UNITS)))
+	$(call SYNTH_BUILD_RULE,ks-full,$(KS_TOP),$(KS_PARAMS_default),$(addprefix keep=,$(SYNTH_KS_UNITS)) \
+	  $(SYNTH_KEEP_IN_PLACE))
 
 synth-ks-layout:
-	$(call SYNTH_BUILD_RULE,ks-layout,$(KS_TOP),$(KS_PARAMS_layout),$(addprefix keep=,$(SYNTH_KS_UNITS)))
+	$(call SYNTH_BUILD_RULE,ks-layout,$(KS_TOP),$(KS_PARAMS_layout),$(addprefix keep=,$(SYNTH_KS_UNITS)) \
+	  $(SYNTH_KEEP_IN_PLACE))
