@@ -17,6 +17,7 @@ COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "test"]
 FORSTERITE_UNITS = ("regs", "queue", "slots", "derive", "seq", "dma", "intt", "mont", "garner",
                     "recon", "packer", "wrappers")
 NTT_UNITS = ("ntt_ctrl", "ntt_setup", "ntt_dma", "ntt_core", "ntt_unload")
+KS_UNITS = ("ks_ctrl", "ks_seq", "ks_setup", "ks_dma", "ks_xform", "ks_mac", "ks_bconv")
 
 # every draw stays in this list with its seed and the units it draws from, so a rerun repeats it,
 # and a later draw is a new entry with a new seed that only adds rows
@@ -24,6 +25,7 @@ NTT_UNITS = ("ntt_ctrl", "ntt_setup", "ntt_dma", "ntt_core", "ntt_unload")
 DRAWS = [
     ("forsterite-crt mutants 1", 15, 15, FORSTERITE_UNITS),
     ("four-step ntt mutants 1", 15, 15, NTT_UNITS),
+    ("key-switching mutants 1", 15, 15, KS_UNITS),
 ]
 
 UNITS = {
@@ -46,8 +48,23 @@ UNITS = {
     "frs_ntt_core": "ntt_core", "frs_ntt_load": "ntt_core", "frs_ntt_xform": "ntt_core",
     "frs_ntt_lane": "ntt_core", "frs_ntt_addsub": "ntt_core", "frs_ntt_buf": "ntt_core",
     "frs_ntt_twiddle": "ntt_unload", "frs_ntt_unload": "ntt_unload",
+    "frs_ks_regs": "ks_ctrl", "frs_ks_queue": "ks_ctrl",
+    "frs_ks_seq": "ks_seq", "frs_ks_seq_check": "ks_seq", "frs_ks_seq_xwalk": "ks_seq",
+    "frs_ks_seq_xgen": "ks_seq", "frs_ks_seq_mgen": "ks_seq", "frs_ks_seq_bgen": "ks_seq",
+    "frs_ks_setup": "ks_setup", "frs_ks_setup_fetch": "ks_setup", "frs_ks_setup_store": "ks_setup",
+    "frs_ks_setup_prep": "ks_setup", "frs_ks_setup_items": "ks_setup",
+    "frs_ks_setup_ring": "ks_setup", "frs_ks_setup_table": "ks_setup",
+    "frs_ks_dma_rd": "ks_dma", "frs_ks_dma_rd_port": "ks_dma", "frs_ks_dma_wr": "ks_dma",
+    "frs_ks_dma_wr_port": "ks_dma",
+    "frs_ks_xform": "ks_xform", "frs_ks_xform_load": "ks_xform", "frs_ks_xform_ctrl": "ks_xform",
+    "frs_ks_xform_lane": "ks_xform", "frs_ks_xform_buf": "ks_xform",
+    "frs_ks_xform_unload": "ks_xform",
+    "frs_ks_mac": "ks_mac", "frs_ks_mac_front": "ks_mac", "frs_ks_mac_lane": "ks_mac",
+    "frs_ks_mac_load": "ks_mac",
+    "frs_ks_bconv": "ks_bconv", "frs_ks_bconv_fetch": "ks_bconv", "frs_ks_bconv_plan": "ks_bconv",
+    "frs_ks_bconv_lane": "ks_bconv", "frs_ks_bconv_reduce": "ks_bconv",
 }
-TOP_LEVEL = {"frs_top", "frs_ntt_top"}
+TOP_LEVEL = {"frs_top", "frs_ntt_top", "frs_ks_top"}
 
 TEST_LISTS = {
     "regs": "dv/unit/regs/tests.list", "queue": "dv/unit/regs/tests.list",
@@ -59,6 +76,10 @@ TEST_LISTS = {
     "ntt_ctrl": "dv/ntt/top/tests.list",
     "ntt_setup": "dv/ntt/unit/setup/tests.list", "ntt_dma": "dv/ntt/unit/dma/tests.list",
     "ntt_core": "dv/ntt/unit/core/tests.list", "ntt_unload": "dv/ntt/unit/unload/tests.list",
+    "ks_ctrl": "dv/ks/unit/regs/tests.list", "ks_seq": "dv/ks/unit/seq/tests.list",
+    "ks_setup": "dv/ks/unit/setup/tests.list", "ks_dma": "dv/ks/unit/dma/tests.list",
+    "ks_xform": "dv/ks/unit/xform/tests.list", "ks_mac": "dv/ks/unit/mac/tests.list",
+    "ks_bconv": "dv/ks/unit/bconv/tests.list",
 }
 
 # test of a line: the first rule whose module and line patterns match
@@ -127,6 +148,30 @@ TEST_RULES = [
     (r"frs_ntt_(core|load|xform|lane|addsub|buf)", r"", "core_l13_w16"),
     (r"frs_ntt_(twiddle|unload)", r"\bh\b|h_hi|half|split", "ntt_unload_l4"),
     (r"frs_ntt_(twiddle|unload)", r"", "ntt_unload_l16"),
+    (r"frs_ks_(regs|queue)", r"", "regs_default"),
+    (r"frs_ks_seq", r"abort|err|\bstop\b|resp|fail|early", "seq_early_events"),
+    (r"frs_ks_seq", r"bad|end_|overlap|align|range|check", "seq_default_bad"),
+    (r"frs_ks_seq", r"", "seq_default_mix"),
+    (r"frs_ks_setup", r"\bstop\b|live|drain", "ks_setup_stop"),
+    (r"frs_ks_setup", r"fail|chk|check|CHK|bad|distinct", "ks_setup_fail"),
+    (r"frs_ks_setup_table", r"", "ks_setup_tables"),
+    (r"frs_ks_setup", r"", "ks_setup_good"),
+    (r"frs_ks_dma_rd", r"\bstop\b", "ks_dma_rd_stop"),
+    (r"frs_ks_dma_rd", r"resp|err|range|bad|_lt_|_eq_", "ks_dma_rd_range"),
+    (r"frs_ks_dma_rd", r"wm|water|count", "ks_dma_rd_watermark"),
+    (r"frs_ks_dma_rd", r"", "ks_dma_rd_basic"),
+    (r"frs_ks_dma_wr", r"\bstop\b", "ks_dma_wr_stop"),
+    (r"frs_ks_dma_wr", r"resp|err", "ks_dma_wr_errors"),
+    (r"frs_ks_dma_wr", r"", "ks_dma_wr_basic"),
+    (r"frs_ks_xform", r"\bstop\b", "xf_stop_l12"),
+    (r"frs_ks_xform", r"\bul_|unload", "xf_slow_unload"),
+    (r"frs_ks_xform", r"", "xf_l12_bf8"),
+    (r"frs_ks_mac", r"\bstop\b", "ks_mac_stop_default"),
+    (r"frs_ks_mac", r"comb|part", "ks_mac_step4_default"),
+    (r"frs_ks_mac", r"", "ks_mac_step2_default"),
+    (r"frs_ks_bconv", r"\bstop\b", "ks_bconv_stop_default"),
+    (r"frs_ks_bconv", r"skip", "ks_bconv_skips_default"),
+    (r"frs_ks_bconv", r"", "ks_bconv_sweep_default"),
 ]
 
 # control: the assigned name, the names tested by an if, or the selector of a case item's case
