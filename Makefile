@@ -15,7 +15,7 @@ include dv/coverage/coverage.mk
 
 RTL_F := rtl/frs.f
 
-LONG_LISTS := dv/top/long.list dv/ntt/top/long.list
+LONG_LISTS := dv/top/long.list dv/ntt/top/long.list dv/ks/top/long.list
 TOP := frs_top
 
 CONFIGS := default pnr tiny bf4
@@ -25,7 +25,7 @@ PARAMS_tiny := LOG_N_MAX=10 L_MAX=2 NUM_BF=2
 PARAMS_bf4 := LOG_N_MAX=16 L_MAX=24 NUM_BF=4
 
 .PHONY: all ci ci-checks ci-tests lint lint-verilator lint-slang test test-unit test-model \
-  test-extra test-long test-sims test-times elab clean
+  test-extra test-long test-ks-extended test-sims test-times elab clean
 
 all: lint test elab
 
@@ -54,6 +54,7 @@ test: test-model test-unit
 test-model:
 	$(PYTHON) dv/model/crosscheck.py
 	$(PYTHON) dv/ntt/model/crosscheck.py
+	$(PYTHON) dv/ks/model/crosscheck.py
 
 test-unit:
 	$(PYTHON) dv/run_tests.py -j $(JOBS) --build $(BUILD)/tests --models $(MODELS)
@@ -64,6 +65,11 @@ test-extra:
 test-long:
 	$(PYTHON) dv/run_tests.py -j $(JOBS) --build $(BUILD)/tests-long --models $(MODELS) \
 	  $(foreach l,$(LONG_LISTS),--list $(l))
+
+# the larger jobs of the key-switching engine, outside CI
+test-ks-extended:
+	$(PYTHON) dv/run_tests.py -j $(JOBS) --build $(BUILD)/tests-ks-extended --models $(MODELS) \
+	  --list dv/ks/top/extended.list
 
 # The simulations of make test and make test-long run in one pool, so the long
 # runs start first. The models of make coverage are built in the same pool, so

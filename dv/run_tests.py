@@ -20,7 +20,7 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 DEFAULT_LISTS = ["dv/unit/*/tests.list", "dv/top/tests.list", "dv/ntt/unit/*/tests.list",
-                 "dv/ntt/top/tests.list"]
+                 "dv/ntt/top/tests.list", "dv/ks/unit/*/tests.list", "dv/ks/top/tests.list"]
 KNOWN_FILE = "dv/known_failures.txt"
 TIMES_FILE = "dv/test_times.tsv"
 BUILD_LOCK = threading.Lock()
