@@ -371,3 +371,148 @@ The tests are listed in ``dv/ntt/top/tests.list`` and
        lanes, 4 at 8, 10 at 4).
      - the pass-1 rate measured by the unload bench (one beat a cycle at 4
        and 16 lanes) and the rate tests above
+
+Key-switching engine
+--------------------
+
+The plan of the key-switching engine was reviewed once before design work
+by a reviewer who saw only the requirements and the plan, hunting faults in
+ordinary operation, at limits, errors and mode changes, and against the
+budgets. The fixes are in the key-switching engine architecture. The tests
+are listed in ``dv/ks/top/tests.list``, ``dv/ks/top/long.list`` and
+``dv/ks/unit/*/tests.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Smallest job (L = 1, K = 1, α = 1, log N 10). The inverse transform
+       of acc_0(p_k) must load into the free half while the last raised limb
+       of p_k still transforms in the other, but acc_0 is final only after
+       that limb unloads. The ping-pong either hangs, or the lanes idle for
+       the unload and the load, about 60k cycles a P target at full size.
+     - high
+     - After the last raised limb of p_k the sequencer issues the next
+       target's first raised limb, then the two accumulator transforms. A
+       half unloads as soon as its transform ends, an accumulator load waits
+       for its last product, and three accumulators are handed out from a
+       free list.
+     - ``ks_l1``, ``ks_k_bounds``, ``ks_layout_k_bounds``,
+       ``ks_small_shapes`` (smallest and largest K on each build, against
+       the model), the utilization measurement, and the accumulator
+       assertions of ``frs_ks_mac_chk``
+   * - Budget job (N = 2^16, L = 24, K = 8, α = 8, every ready and valid
+       low on a quarter of the cycles). With one accumulator pair, step 4
+       waits about 44k cycles a target for d_i's direct products, step 1
+       needs a full beat a cycle of writes when the Q-target conversions run
+       there, and the previous finding adds 0.48M cycles: about 13.7M
+       cycles, 77% against 80%.
+     - high
+     - The spare accumulator lets the direct products of d_(i+1) start
+       after the combine of z_0(i). Step 1 converts each digit to the P
+       targets only, and the Q-target conversions run in step 2.
+     - ``ks_utilization`` (``make test-long``), with the cycles of each
+       step reported
+   * - log N 10, L = 2, α = 1, K = 1. With one global count of B
+       responses, the bursts of Y_1 interleave with those of E_0, the count
+       reaches the watermark of E_0 while its last tiles are outstanding,
+       and step 2 reads stale scratch. The output is wrong with status OK.
+     - high
+     - The write engine records the client of every AW and counts B
+       responses per client. A watermark is (client, count) in that
+       client's own order.
+     - ``ks_b_latency``, ``ks_layout_b_latency``, ``ks_small_b_latency``
+       (long random B latency, against the model), and the scratch-read
+       assertion of ``frs_ks_top_chk``
+   * - Job A (L = 1, or aborted during the inverse transform of d_0), then
+       job B of another tenant whose first transform is also on limb 0.
+       The table build is skipped because the limb matches, and B transforms
+       with the psi powers of A. The output is wrong with status OK.
+     - high
+     - Tables carry the job sequence, the limb and log N. The tags are
+       cleared at job start and on every stop, and the first transform's
+       tables are built in step 0.
+     - ``ks_tenants``, ``ks_layout_tenants``, and the table tests of the
+       setup bench (``ks_setup_k4``)
+   * - log N 10, L = 2, α = 1, K = 1, scratch base 16 KiB below 2^40. The
+       96 KiB scratch area wraps onto the input at 0, the overlap check on
+       wrapped ends misses it, and step 4 reads E words as d. The output is
+       wrong with status OK, and the job writes outside its areas.
+     - medium
+     - Area ends are computed with their carry. An end above 2^40 or any
+       overlap of the unwrapped ends gives BAD_JOB without memory access.
+     - ``ks_area_top``, ``ks_bad_jobs`` (each area ending past 2^40, each
+       pair overlapping, each range and alignment rule, no access seen by
+       the monitor), and the validation bench (``dv/ks/unit/seq``)
+
+The detailed architecture (unit interfaces, command streams, watermarks and
+the external timing) was reviewed once more, before integration, by a
+reviewer who saw only the requirements, the plan and the two specification
+documents, not the RTL. Its findings were fixed in the documents before the
+units were integrated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Read buffers of two bursts a client. At 200 cycles of latency a key
+       client streams about 0.145 beats a cycle, a raised limb takes about
+       113k cycles against 65k, and the budget job reaches about 65%
+       utilization.
+     - medium
+     - Receive buffers of 128 beats for each key and the direct client and
+       256 for the transform and conversion clients.
+     - ``ks_utilization``, the single-client read rate of the read engine
+       bench
+   * - log N 10, L = KL = K = α = 1, p_0 = 12289 · 40961, a composite that
+       passes every check. An N^-1 taken by Fermat is wrong, so W, Z and
+       the output are wrong with status OK.
+     - medium
+     - N^-1 is q - (q - 1)/N, exact for every q = 1 mod 2N.
+     - the composite cases of the setup bench (``ks_setup_fail``)
+   * - A write engine that issues 8-beat bursts when a client stalls. A
+       limb is then more than N/64 bursts, and a conversion is released
+       after half of Y_0 is written.
+     - medium
+     - Bursts never cross a 512-byte boundary, so every limb is N/64 bursts
+       of 16 beats.
+     - the burst assertions of ``frs_ks_axi_chk``, the write engine bench
+   * - ABORT taken one cycle before an out-of-range word reaches the
+       sequencer over a shorter path. The order of same-cycle events at the
+       ports cannot be kept over paths of unequal latency.
+     - medium
+     - Every event is taken at most 8 cycles after it occurs at the ports,
+       and events closer than that may be reported either way.
+     - ``ks_abort``, ``ks_input_range``, ``ks_bus_error``
+   * - ABORT right after SUBMIT, during validation, and after the last B
+       response of a job. The outcome depends on latencies the
+       specification did not give.
+     - medium
+     - The dequeue latency (4 cycles), the validation length (at most 40
+       cycles) and the completion latency of a finished job (64 cycles) are
+       specified, and an ABORT after the last B response may give either
+       status.
+     - ``ks_abort``
+   * - K = 2, dnum = 2, read literally. The early E_(0,p_(k+1)) is issued
+       again in the loop of p_(k+1), and the direct RAISED of d_(i+1) is
+       issued twice, so the job hangs.
+     - medium
+     - The stream loops are written as they run. The early transform and
+       the early direct RAISED are not issued again in their own loops.
+     - ``ks_k_bounds``, ``ks_alpha1``, the stream order checks of the
+       sequencer bench
+   * - L = KL = 1, K = 2. The last parameter beat reads 16 bytes past the
+       parameter array, and a monitor that checks every access against the
+       job's areas flags a valid job.
+     - low
+     - The parameter area is the entries rounded up to whole 32-byte beats,
+       in the overlap checks too.
+     - ``ks_smoke``, ``ks_bad_jobs``, the validation bench

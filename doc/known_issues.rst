@@ -233,3 +233,53 @@ not done or are weak.
        ``wr_last`` on its last beat.
      - The bound checker flags a misplaced ``wr_last``. The engine does not
        recover from one.
+
+Key-switching engine
+--------------------
+
+The block is at version 0.1 and is not released. Every unit of its
+architecture is built, its tests pass, both measured figures meet their
+targets (``ks_utilization``, ``ks_setup_cycles``) and both syntheses meet
+2.60 ns. The following are not done or are weak.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - State
+   * - No layout, equivalence proof, gate-level test, reset test from X,
+       coverage measurement or SymbiYosys proof of the block.
+     - Not started. The bound checkers carry the invariants in every
+       simulation only.
+   * - The larger jobs of ``dv/ks/top/extended.list`` (log N 13 to 15,
+       L = L_MAX with K = K_MAX, a level below the key's top, long random
+       streams) and the Verilator runs of the default and layout builds
+       (``ks_default_verilator``, ``ks_layout_verilator``) run outside CI,
+       in ``make test-ks-extended`` and ``make test-extra``.
+     - They take too long for CI's time on two cores. CI runs the smallest
+       build under Verilator and log N 16 under the simulator.
+   * - Mutant m79 (``frs_ks_bconv_plan``) is waived with an argument
+       (``dv/mutants/waivers.tsv``), not proved.
+     - A proof needs invariants that tie the planner's counters to the
+       loader and the issue stage of the conversion unit.
+   * - Both syntheses build the units in place (tools/README.rst). Built
+       apart, the units missed the clock by up to 83 ps.
+     - The layout and the sign-off of the block will have to follow the
+       same choice. The timing report before repair shows -621 ps on the
+       beat-issue path of the conversion unit, which fans out to every tile
+       macro.
+   * - At log N 12 and 13, unloading a raised limb at two coefficients a
+       cycle and loading the next do not fit in one transform at 0.75 read
+       beats a cycle, so the lanes wait.
+     - No target is set at those sizes. The budget job at log N 16 meets
+       its target.
+   * - The write engine's rate is capped by its 8 outstanding bursts at
+       about 128 / (B latency + 20) beats a cycle, 0.58 at 200 cycles of B
+       latency.
+     - The measured figures are defined with B responses 1 to 40 cycles
+       after the last W beat.
+   * - The bench checks of the setup unit's ring product counts and of its
+       stop phases read internal signals of the unit.
+     - A rework of the ring's internals must update the bench.
+   * - ``frs_ks_top.v`` is 689 lines, almost all port maps.
+     - It holds no logic beyond the reset gating of the memory handshakes.

@@ -205,8 +205,8 @@ The sequencer drives these to every unit:
      - ceil(L/α), valid from job_start
 
 Every unit reports ``*_idle``, high when it holds no command, no data and no
-operation of the current job. Idle falls in the cycle in which a unit takes
-a command. The sequencer writes the completion entry of a job that ran to
+operation of the current job. Idle falls no later than the cycle after a unit
+takes a command, which the four idle cycles below cover. The sequencer writes the completion entry of a job that ran to
 its end when every stream has issued its last command and every unit has
 been idle for four cycles, and that of a stopped job when every unit has
 been idle for four cycles with stop high.
@@ -530,3 +530,974 @@ Unloading a raised limb at two coefficients a cycle and loading the next
 fit within one transform from log N 14 up. At log N 12 and 13 they do not
 at 0.75 beats a cycle, and the lanes wait there. No target is set at those
 sizes.
+
+Units as built
+--------------
+
+This section describes each unit as it is built, with the choices its
+designers made where the sections above leave them open.
+
+Sequencer, registers and queues
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The control path of the key-switching engine is made of three units.
+``frs_ks_regs`` serves the AXI4-Lite port, ``frs_ks_queue`` holds the job and
+completion queues, and ``frs_ks_seq`` runs one job at a time from the head of
+the job queue to its completion entry. ``frs_ks_top`` only connects the nine
+units and gates the memory handshakes while reset is low and in the cycle it
+rises.
+
+Sequencer
+^^^^^^^^^
+
+The sequencer is split into a job controller (``frs_ks_seq``), the
+validation pipeline (``frs_ks_seq_check``), one walker of the transform order
+(``frs_ks_seq_xwalk``) and three command generators (``frs_ks_seq_xgen``,
+``frs_ks_seq_mgen`` and ``frs_ks_seq_bgen``). The job controller has these
+states:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Entered
+     - Left
+   * - IDLE
+     - after a completion entry is written, or at reset
+     - when the job queue is not empty; the head is popped and its fields are
+       registered
+   * - CHECK
+     - in the cycle after the pop
+     - on the validation result (SETUP, or DONE with BAD_JOB), or on an abort
+   * - SETUP
+     - with the job_start pulse
+     - on setup_done (RUN), or on an error or abort
+   * - RUN
+     - after setup_done
+     - when every stream has issued its last command and every unit has been
+       idle for four cycles (DONE), or on an error or abort
+   * - STOP
+     - in the cycle after the first error or abort
+     - when every unit has been idle for four cycles
+   * - DONE
+     - with the outcome decided
+     - when the completion queue has room and the entry is written
+
+An abort that arrives in the cycle of the pop, with the head's tag, sends the
+job straight to STOP. Nothing is validated and no unit is started, so the job
+completes with ABORTED after the four idle cycles.
+
+Validation
+""""""""""
+
+Validation runs while the controller is in CHECK and takes between 10 and 34
+cycles. Its steps are:
+
+1. The field ranges and the alignment of the five bases are checked, and the
+   sums L + K, KL + K and m = L + K - α are registered.
+2. dnum is counted one digit a cycle by adding α to a running sum until the
+   sum reaches L. The loop is skipped when a field is out of range, so it
+   ends after at most 24 cycles on any descriptor.
+3. The products dnum (KL + K), dnum (L + K), α m and dnum K, and the size of
+   the last digit, are registered.
+4. The five area sizes are formed as limb counts shifted by log N + 3, and the
+   two products of the ModDown matrix base are registered.
+5. Each end is the 40-bit base plus the size, added in two halves of 20 bits
+   over two cycles. The ends keep their carry as bit 40.
+6. An end above 2^40 is flagged, and every base is compared with every other
+   end, again in halves.
+7. Two areas overlap when each begins below the end of the other, which is
+   evaluated for all ten pairs. The job is bad when a field, an alignment, an
+   end or a pair fails.
+
+The check stays in a hold step after its result until the controller leaves
+CHECK, and it restarts from step 1 whenever it is not enabled, so a stopped
+check never leaks into the next job. The registered job geometry (dnum, m,
+the size of the last digit, α m, dnum K, the W and Z limb bases and the
+ModDown matrix base) is kept until the next check and feeds the generators.
+
+Command streams
+"""""""""""""""
+
+Each stream is a walker of counters followed by a two-stage elastic pipeline.
+The first stage forms limb numbers, flags and watermarks in limbs from the
+walker's registers with small adds. The second stage forms the addresses as
+the base page plus the limb number shifted by log N - 9 and the watermark
+counts as limbs shifted by log N - 6, and holds the command for the unit. A
+stage loads whenever it is empty or its successor loads, so a stream issues
+one command a cycle while its unit accepts them. A walker position that
+issues no command (the target's own digit, and E_(1,q_0) for q_0, which went
+out in step 2) is passed in one cycle without a command.
+
+The walker registers are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Positions
+     - Counters
+   * - transform and table
+     - Y, P, NEXT, ACC, Q, Z
+     - i, j, k, c, digit of i and position in it, j m, (j + 1) K,
+       (j + 1) L, min((j + 1) α, L)
+   * - accumulator
+     - P, DIRECT, RAISED, COMBINE0, DIRECT_NEXT, COMBINE1
+     - i, j, k, digit of i and position in it, 2j (KL + K),
+       2 d_i (KL + K)
+   * - conversion
+     - P, Q, DOWN
+     - j, c, jα, j m, j α m
+
+The table stream uses a second instance of the transform walker and a
+one-entry output register, so it issues the limb ids in exactly the
+transform order from job_start, while the other three streams start in the
+cycle after setup_done. Every stream counts with fixed widths (five bits for
+Q limbs and digits, four for P limbs, ten for scratch limbs and eleven for key
+limbs), so the build parameters only enter validation.
+
+The watermark counts, in bursts of the write client, are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Read
+     - Client
+     - Count in limbs, times N/64
+   * - E_(j,p_k)
+     - conversion
+     - (j + 1) K
+   * - E_(j,q_i)
+     - conversion
+     - dnum K + (j + 1) L - min((j + 1) α, L)
+   * - Z_(c,i)
+     - conversion
+     - dnum (L + K) + c L
+   * - sources of P conversion j
+     - transform
+     - min((j + 1) α, L)
+   * - sources of Q conversion j
+     - transform
+     - L
+   * - sources of ModDown conversion c
+     - transform
+     - L + 2K - 1 + c
+
+Errors, stop and completion
+"""""""""""""""""""""""""""
+
+An error is taken while the job is in CHECK, SETUP or RUN and no earlier
+error was taken. In one cycle the read engine's error wins over the write
+engine's, which wins over setup_fail, which wins over an abort. setup_fail is
+taken in SETUP only. The generators are disabled in the same cycle, and stop
+is high from the next cycle until the completion entry is written. Stop is
+low for BAD_JOB and OK.
+
+The detail fields are filled from the winning source. INPUT_RANGE keeps the
+limb, step and area. A bus error keeps the step, area and response, with
+channel 1 for B, and its limb field is 0. PARAM keeps the parameter entry and
+the check.
+
+The job ends only after all six idle inputs have been high for four
+consecutive cycles in RUN with every stream done, or in STOP. The cycle count
+starts at 1 in the pop cycle, saturates at 2^32 - 1, and keeps counting while
+an ended job waits for a free completion slot, so the entry holds the count of
+the cycle in which it is written.
+
+job_step is 0 from the pop and then follows the step field of each transform
+command as the transform unit takes it.
+
+Registers and queues
+^^^^^^^^^^^^^^^^^^^^
+
+``frs_ks_regs`` is the register unit of the four-step NTT block with the
+register map of this block. It serves one transaction at a time and a write
+before a read. SUBMIT pushes the staged descriptor unless the job queue is
+full at the start of the cycle, and CPL_POP pops unless the completion queue
+is empty at the start of the cycle, and both answer SLVERR otherwise. JOB_CFG
+keeps only its field bits. ABORT passes its tag to the sequencer for one
+cycle. The five performance counters count from reset and wrap.
+
+``frs_ks_queue`` holds two ``frs_fifo`` of eight entries. The completion entry
+is pushed when ``cpl_valid`` is high and the completion queue is not full at
+the start of the cycle.
+
+Checkers
+^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Properties
+   * - frs_ks_regs_chk
+     - AXI4-Lite handshakes, one transaction at a time, responses and SLVERR,
+       side effects only from their own offsets, reset, irq timing
+   * - frs_ks_queue_chk
+     - order and levels of both queues against a reference queue, flags, no
+       push into a full queue
+   * - frs_ks_seq_chk
+     - one completion per popped job, tag and cycle count, first error and its
+       detail, stop until the completion and never in a job without an error,
+       no command before setup passed or during stop, command stability, the
+       table stream against the transform stream, the stream lengths of an OK
+       job, a drained stop ends within eight cycles
+   * - frs_ks_top_chk
+     - accepted jobs against queued and running ones, memory traffic only in
+       a job and writes only after setup passed, no burst first presented
+       during stop, rready high while reads are outstanding, every scratch
+       read after the B responses of the bursts that wrote its blocks; binds
+       frs_ks_axi_chk to the m_axi port
+
+Unit benches
+^^^^^^^^^^^^
+
+``tb_ks_seq`` (dv/ks/unit/seq) drives the sequencer with random descriptors,
+a third of them broken in one of fourteen ways (each range, alignment, an
+area straddling or wrapping past 2^40, overlap of a random pair, and valid
+jobs whose last area ends exactly at 2^40), and with stub units that take
+commands at random and stay busy for random times. It builds the four
+expected command lists of every job from the formulas of the specification,
+with plain multiplications and loops, and compares every command taken. It
+injects read errors, write errors, PARAM, aborts (at the pop, during
+validation, later, and with another tag) and several sources in one cycle,
+and checks every completion entry with its cycle count. Its nine tests run
+on the three builds and once under Verilator.
+
+``tb_ks_regs`` (dv/ks/unit/regs) checks the register map, reset values,
+field masks, read-only and unused offsets, SUBMIT and CPL_POP refusals
+including the cycles in which a pop or a push lands, an entry that waits on
+a full completion queue, ABORT, the interrupt timing, the five counters and
+reset, on the three builds and once under Verilator.
+
+Interface decisions
+^^^^^^^^^^^^^^^^^^^
+
+- The transform of E_(1,q_0) that is issued in step 2 belongs to the
+  accumulation of q_0 and carries step 4, like its accumulator command.
+- The cycle field of a completion entry keeps counting while the entry waits
+  for a free slot, so only the tag, status and detail are held stable.
+- An abort taken in RUN after the last command, while the units drain, ends
+  the job with ABORTED. The job has ended only once its outcome is decided
+  (state DONE).
+- A bus error reports limb 0, since the specification gives a limb only for
+  PARAM and INPUT_RANGE.
+
+Setup unit
+~~~~~~~~~~
+
+``frs_ks_setup`` reads the used parameter entries of a job, checks them,
+derives every per-limb constant and the conversion matrix, and builds the
+twiddle tables of the transform stream for the whole job. It has its own
+arithmetic: one 36x36 product (``frs_mul36``) for the Newton iteration, one
+Montgomery multiplier (``frs_mont_mul``) for all derivations, and one more
+for the tables. Its submodules are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - frs_ks_setup
+     - job fields, phase control, check results and their report, matrix RAM
+   * - frs_ks_setup_fetch
+     - the two parameter read commands, entry capture, per-entry word checks
+   * - frs_ks_setup_store
+     - per-limb registers: the limb records and the working constants
+   * - frs_ks_setup_prep
+     - -q^-1 mod 2^36 and 2^40, R mod q and R^2 mod q, the distinct check
+   * - frs_ks_setup_items
+     - the list of products the ring computes, one item a cycle
+   * - frs_ks_setup_ring
+     - 13 interleaved product chains on one Montgomery multiplier
+   * - frs_ks_setup_table
+     - table commands, tags, credits and the power runs of a table
+
+Limbs are held in slots: Q limb i in slot i, p_k in slot L_MAX + k. The slot
+order is the entry order of the parameter array, so the lowest failing slot
+is the lowest failing entry. A limb id maps to its slot on the four limb table
+ports, which are multiplexers on registers.
+
+Phases
+^^^^^^
+
+A job runs through four phases after ``job_start``. The table builder is
+enabled at the end of the third and runs until the next job.
+
+1. Fetch. Two read commands cover the 32-byte beats that hold entries 0 to
+   L - 1 and KL to KL + K - 1. Each beat is registered, its two entries are
+   stored in their slots, and the word checks Q_RANGE, Q_EVEN, Q_MOD and
+   PSI_RANGE are evaluated on the full 64-bit words. The first entry to fail
+   one of them is kept with its check. Beats are never held back. Because
+   the reads are whole beats, the entry before KL when KL is odd and entry L
+   when L is odd are read and ignored, and when KL + K is odd the last beat
+   also covers the 16 bytes after the array. The commands carry area PARAM,
+   step 0, no range check and no watermark, and their limb field is the
+   first used entry of each (0 and KL).
+2. Prep. One slot at a time, 39 cycles a slot. R mod q and R^2 mod q come
+   from a doubling loop that forms 4r mod q from 4r - q, 4r - 2q and 4r - 3q
+   in one cycle, 36 steps from r = 1. The Newton iteration
+   z <- z (2 + q z) from z = -q takes four steps on the low products, and a
+   ninth product q z gives bits 39:36, from which the four upper bits of
+   -q^-1 mod 2^40 are (1 + h) z mod 16. In the same cycles the slot's modulus
+   is compared with those of all lower used slots, one a cycle.
+3. Ring. The item list is computed, and the per-entry and distinct checks are
+   decided once every PSI item is back.
+4. Table. setup_done waits for the first table. In practice that table is
+   ready long before the ring ends.
+
+When an entry fails a word check, only the PSI items of the entries below it
+run, because the multiplier needs an odd modulus of at least 3 and operands
+below it. The report is then that entry's check, unless a lower entry fails
+PSI_ORDER.
+
+Ring
+^^^^
+
+The ring holds 13 contexts, one per cycle of the loop through the
+multiplier (issue register, 12 cycles of ``frs_mont_mul``). Each position
+issues one product a revolution, and its result returns exactly when the
+position comes round again, carrying the position as its tag. A position
+whose item ends takes the next item and issues its first product in the same
+cycle, so the multiplier is busy every cycle while items remain. Results that
+leave the ring are written one cycle later into the store, the check flags
+or the matrix RAM.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Per
+     - Products
+     - Result
+   * - PSI
+     - used slot
+     - 1 + logN: psi R, then logN squarings, compared with q - (R mod q)
+     - psi R for the tables, PSI_ORDER flag
+   * - SPOW
+     - used slot
+     - max(α, K): 2^40 R^m for m up to max(α, K) - 1
+     - the start values of the matrix chains for m = α - 1, c - 1 and K - 1
+   * - DHAT, PHAT, PINV
+     - Q slot, P slot, Q slot
+     - 2m + 72 + 1 + 1 to 3
+     - SCALE, or C1 and C2, INVERSE flag
+   * - MAT
+     - matrix entry
+     - m, at least one
+     - c 2^40 mod t
+
+c is the limb count of the last digit and m the number of moduli in the
+product. A matrix chain starts from 2^40 R^m mod t and multiplies the m raw
+moduli, each product dropping one R, so it ends at c 2^40 mod t. An inverse
+item builds its base x R with one raw product and one product by R^2 per
+modulus, then runs the Fermat exponentiation x^(q-2): a square and a multiply
+for each of the 36 bits of q - 2, the multiply by x R for a one bit and by
+R mod q for a zero bit, so that every inverse takes the same 72 products. The
+product of the inverse with the base is compared with R mod q, and the scale
+products follow (N^-1 = q - (q >> logN)). Several inverses are interleaved
+because each position carries its own item.
+
+Items are issued in the order PSI, SPOW, DHAT, PHAT, PINV, MAT. MAT items
+wait until every SPOW result is in the store. At L = 24 and K = 8 the ring
+runs about 5,000 inverse products, 800 for PSI and SPOW, and between 2,100
+(α = 1) and 5,400 (α = 8) matrix products.
+
+Tables
+^^^^^^
+
+Table command n uses buffer n mod 2 and is taken only when fewer than two
+announced tables are unfreed. When the buffer's tag (job sequence, limb id,
+logN) matches, tw_built pulses in the next cycle and nothing is written.
+Otherwise the tag is cleared and two power runs fill the buffer. A run forms
+T[x] = b^x R from T[0] = R and T[1] = b: x = 2 to 16 by products of earlier
+powers (four steps of the loop latency), then T[x] = T[x - 16] T[16] at one
+product a cycle from a file of the last 16 results. The LO run (b = psi R)
+goes to x = 512 and its last product is the base of the HI run. The build
+writes 512 + 2N/512 entries, sets the tag, and pulses tw_built a cycle after
+the last write. A build takes 599 cycles at logN 10 and 887 at logN 16, from
+taking the command to tw_built. Tags are cleared at job_start and on stop,
+and the sequence number also changes at every job_start.
+
+Check order
+^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Decided
+     - Report
+   * - all PSI items back
+     - the lowest of: an entry failing PSI_ORDER, the first entry failing a
+       word check with that check
+   * - same cycle
+     - DISTINCT, the lowest slot equal to a lower used slot
+   * - ring empty
+     - INVERSE, the lowest slot with a failing multiply-back check
+   * - ring empty, first table built
+     - setup_done
+
+A failure pulses setup_fail with the entry and check, and the unit stops its
+own work as under stop. The first table may already have been announced when
+INVERSE fails.
+
+Stop
+^^^^
+
+On stop every context, item and phase is dropped and the table tags and
+credits are cleared. The position count keeps running, so products still in
+flight return in step and are discarded. setup_idle rises when no product is
+in flight in any of the three multipliers, which takes at most 13 cycles, so
+a job may start in the cycle after it.
+
+Cycle figures
+^^^^^^^^^^^^^
+
+Measured by ``ks_setup_measure`` (``make test``) from job_start to setup_done
+at logN 16, L = 24, K = 8, with a 200-cycle read latency and valid and ready
+low on a quarter of the cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - α
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+   * - cycles
+     - 9,080
+     - 9,122
+     - 9,828
+     - 10,498
+     - 11,012
+     - 11,707
+     - 11,923
+     - 12,727
+
+Fetch takes about 225 of these cycles, prep 1,248 and the ring the rest. The
+per-entry checks are decided about 670 cycles into the ring.
+
+Bus engines
+~~~~~~~~~~~
+
+frs_ks_dma_rd
+^^^^^^^^^^^^^
+
+Each of the six read clients has a port (``frs_ks_dma_rd_port``) with a
+two-entry command queue, a splitter and a receive buffer in frs_ram_1r1w of
+``BUF_SETUP``, ``BUF_XFORM``, ``BUF_KEY0``, ``BUF_KEY1``, ``BUF_DIRECT`` and
+``BUF_BCONV`` beats (16, 256, 128, 128, 128 and 256 by default, each a power
+of two of at least 16). The splitter cuts the command at its head into bursts
+that end at the next 16-beat (512-byte) boundary or at the end of the command,
+so no burst crosses 4 KiB and a limb on a 2 KiB boundary is N/64 bursts of 16
+beats. A new command is loaded in the cycle the last burst of the previous one
+issues.
+
+A port offers its next burst when its client's buffer has room for every beat
+and, for a command with WM_EN, when the selected B count of the write engine
+has reached WM_COUNT. The count is compared one cycle ahead and the result is
+cleared when a command is loaded, at job_start and during stop. Room is one
+counter per port, raised by the burst length when the burst issues and lowered
+when the client takes a beat, so it covers beats in flight, in the buffer and
+in the port's two-entry output stage. The engine issues one burst a cycle to
+the lowest-numbered offering client above the one served last, or else to the
+lowest offering client, while at most 256 beats and 16 bursts are in flight.
+The window is counted from the AR register load to the R beat, and a tag of
+client, length, modulus, area, limb and step is pushed into a 16-entry
+frs_fifo for every burst. ``m_axi_rready`` is high from the second cycle after
+reset, and the engine counts the beats of the head burst itself, so RLAST and
+RID are not used.
+
+An R beat accepted in cycle t is written into its client's buffer in cycle
+t + 1, when the 18-bit halves of its four words are also compared with the
+burst's modulus. ``rd_err_valid`` follows in cycle t + 3 for the first failing
+beat after job_start. A SLVERR or DECERR response gives BUS_ERROR with the
+response and takes precedence over the range of the same beat. A word with a
+bit of 63:36 set or a value of at least the modulus gives INPUT_RANGE when the
+command's Q is not zero. Area, limb and step come from the burst's command.
+The failing beat is still delivered.
+
+While ``stop`` is high, command readies and ``<c>_rdata_valid`` are low, the
+queues and splitters are cleared, room counters and buffer pointers return to
+zero, the output stages are emptied one beat a cycle, and no burst enters the
+AR register (a burst already presented stays valid until accepted). R beats
+are accepted and dropped, and so are the beats of every burst that was
+outstanding when the stop began, should it end earlier. A beat is reported
+only if ``stop`` is low in the cycle it is accepted and in the two cycles
+after. ``rd_idle`` is high when no command is held, every buffer and
+output stage is empty, no burst is presented or in flight and the beat
+pipeline is empty.
+
+frs_ks_dma_wr
+^^^^^^^^^^^^^
+
+Each of the three write clients has a port (``frs_ks_dma_wr_port``) with a
+two-entry command queue, the same splitter as the read engine, and a data
+buffer of ``BUF_XFORM``, ``BUF_BCONV`` and ``BUF_MAC`` beats (64 by default,
+at least 16) in frs_ram_1r1w with fill, issue and read pointers. A client may
+send beats before their command is taken. A port offers a burst once the
+beats between its issue and fill pointers cover it, and the engine loads the
+AW register round robin, as the read engine does, while fewer than 8 bursts
+await B. Each AW pushes its client, area and step into an 8-entry response
+FIFO and its client and length into an 8-entry data FIFO. The W side reads
+the buffer of the client at the head of the data FIFO one beat a cycle into a
+two-entry output stage, so the first W beat of a burst is presented at least
+one cycle after its AW rises, and bursts follow back to back in AW order.
+
+Every B response pops the response FIFO and raises the count of its client,
+``b_count_xform``, ``b_count_bconv`` or ``b_count_mac`` (24 bits, in bursts,
+cleared at job_start). The first SLVERR or DECERR after job_start raises
+``wr_err_valid`` three cycles after the response, with the response and the
+burst's area and step, so that an error on B and one on R of the same bus
+cycle are reported in the same cycle. It is not gated by ``stop``.
+
+While ``stop`` is high, command readies are low, the queues and splitters are
+cleared, and each fill pointer returns to its issue pointer, which drops every
+beat of a burst whose AW was not issued. ``<c>_wdata_ready`` stays high and
+beats presented are taken and dropped. Issued bursts send their W beats and
+collect their responses. ``wr_idle`` is high when no command or beat is held,
+no AW or W is presented, no burst awaits B and no error report is pending.
+
+Transform unit
+~~~~~~~~~~~~~~
+
+The transform unit takes its commands into a two-entry queue and passes each
+one through three engines in order: the load engine fills a half of the
+polynomial buffer, the controller runs the transform on the NUM_BF lanes, and
+the unload engine empties the half again. Command n always uses half n mod 2
+and table buffer n mod 2, so the three engines never need to agree on more
+than a turn. The submodules are ``frs_ks_xform_load``, ``frs_ks_xform_ctrl``,
+``frs_ks_xform_lane`` (one per lane), ``frs_ks_xform_buf`` and
+``frs_ks_xform_unload``. The unit reuses ``frs_mont_mul``, ``frs_ntt_addsub``,
+``frs_intt_agen``, ``frs_ram_1r1w`` and ``frs_fifo`` unchanged.
+
+The bus engine client ports carry no client prefix inside the unit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - rd_valid, rd_ready, rd_cmd [135:0]
+     - out, in, out
+     - read command of a load from memory (``FRS_KS_RC_*``), read client 1
+   * - rdata_valid, rdata_ready, rdata [255:0]
+     - in, out, in
+     - load beats
+   * - wr_valid, wr_ready, wr_cmd [61:0]
+     - out, in, out
+     - write command of an unload to memory (``FRS_KS_WC_*``), write client 0
+   * - wdata_valid, wdata_ready, wdata [255:0]
+     - out, in, out
+     - unload beats, bits 63:36 of each word zero
+
+Lanes
+^^^^^
+
+A lane holds its own copy of both table buffers, a twiddle multiplier that
+forms T_hi T_lo, a butterfly multiplier, and an adder before and after the
+butterfly multiplier. A forward group bypasses the first adder and feeds the
+odd word to the multiplier, and the second adder forms a + w b and a - w b. An
+inverse group takes a + b and a - b from the first adder, multiplies the
+difference and bypasses the second adder. Both directions therefore take the
+same 20 cycles from the buffer read of a group to its write, and a group is
+issued every cycle. The controller carries each group through a line of 29
+records (stage, group, flags) and drives every lane from registers at fixed
+taps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle after issue
+     - Step
+   * - 1, 2
+     - exponents, then table addresses
+   * - 2, 3
+     - table read, then twiddle multiplier input
+   * - 4
+     - ``tw_freed`` after the command's last table read
+   * - 9, 12
+     - buffer read request, then data at the lanes
+   * - 13, 15
+     - first adder, then butterfly multiplier input
+   * - 27, 29
+     - second adder, then buffer write request
+   * - 30
+     - end of the transform, the half may be unloaded
+
+The constants of a transform (q, -q^-1, SCALE, direction, half and the
+last-stage twiddle) are held in two register sets chosen by a bit of the group
+record, so the next transform starts while the previous one still drains. Each
+lane takes the constants through nets marked keep, so synthesis gives every
+lane its own registers.
+
+The scale is folded into the last stage of an inverse, where all butterflies
+share the twiddle psi^(3N/2). That stage reads no table. Its difference is
+multiplied by the constant c = psi^(3N/2) s R, and its sum by SCALE in the
+twiddle multiplier, which has no twiddle to form there. An unscaled inverse
+uses c = psi^(3N/2) R and leaves the sum alone, so its result is N times the
+input of the forward transform. ``SCALE_EN`` has no effect on a forward
+command. Because the twiddle multiplier takes the sum 12 cycles later than it
+takes a twiddle, the lanes wait 13 cycles after a scaled inverse before the
+next transform, instead of one.
+
+Buffer and bank addressing
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each half has 4 NUM_BF banks of 2^LOG_N_MAX / (4 NUM_BF) words, every bank a
+one-read, one-write RAM behind ``frs_ram_1r1w``. Word a is placed in bank
+a[B-1:0] XOR (parity(a >> B) << log2 NUM_BF) with B = log2 NUM_BF + 2, at row
+a >> B, as in the Forsterite-CRT polynomial buffer. In a group, butterfly
+b = g NUM_BF + j of lane j pairs words u and u + 2^s, where u is b with a 0
+inserted at bit s. For s < B the 2 NUM_BF words differ in their low bits and
+share the row. For s >= B they share their low bits except for lane, and the
+two words of a butterfly differ in row parity, so the flipped bit separates
+them. A load or unload beat covers four words of one row that differ in their
+two low bits. Every access pattern therefore reaches distinct banks. The
+transform read and write each carry their own half select, and the transform
+and the load or unload never share a half.
+
+Stages follow each other without a drain. Every word that a stage reads was
+written by the stage before, by a group issued at least N/(4 NUM_BF) cycles
+earlier. That is 32 cycles or more in every build, against the 20 cycles from
+a read request to its write request, and the controller's checker refuses a
+build where it would not hold.
+
+Twiddle path
+^^^^^^^^^^^^
+
+The twiddle of butterfly b in stage s is psi^e with e = brv(b >> s) + 2^s for
+a forward transform and e = 2N - brv(b >> s) - 2^s for an inverse, where brv
+reverses log N bits. Each lane reads T_lo[e mod 512] and T_hi[e >> 9] from its
+copy of the current buffer and multiplies them. Table writes from setup are
+registered once and written into every copy. While a hi entry of index
+3N/1024 is written, the unit keeps it per buffer, because it is psi^(3N/2) R.
+A separate multiplier forms c from it and SCALE once the command's table is
+built, while the transform before it runs. The ``tw_built`` pulses are counted
+after the same one-cycle delay as the entries, and a transform starts only
+when a built table is waiting for it.
+
+Load, unload and overlap
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The load engine takes a command from the queue, reads its limb record in the
+next cycle and then issues the read command at once, so the read latency
+passes while the half is still busy. It writes a beat only when the half holds
+no loaded or running command and, if the half still holds a result, only after
+the unload has requested that beat at least one cycle before. The unload
+engine starts as soon as a transform has written its last group. For memory
+it issues the write command first and then reads four words a cycle into an
+eight-entry queue, with a read credit so that the queue never overflows. For
+the accumulator unit it is paced by ``ul_ready`` alone. A slow unload
+therefore delays the next load of its half, then the transform after it, and
+nothing else. An accumulator load takes exactly N/4 quads from ``acc_data``
+and waits on ``acc_valid``.
+
+Stop
+^^^^
+
+Stop clears the queue, the load, the halves, the group line, the twiddle
+multiplier enables, the constant multiplier and the unload queue in its first
+cycle, so no write of the stopped job reaches the buffer afterwards, and
+``xform_idle`` is high from the second cycle. While stop is high the unit
+raises no valid and no ready toward another unit. The table count and turn
+are also cleared on ``job_start``, which the checker expects only while the
+unit is idle. The unit samples ``job_log_n`` when it takes each command into
+the load engine.
+
+Lane-busy fraction
+^^^^^^^^^^^^^^^^^^
+
+``lane_busy`` is high in every cycle in which a group is issued, so a command
+adds exactly N log N / (2 NUM_BF) busy cycles, which the testbench checks for
+every job. Over long streams with nothing stalled, 200 cycles of read latency,
+and unloads to both destinations (the accumulator unit at two coefficients a
+cycle), ``xf_measure`` (``make test``) and ``xf_n16_measure`` (``make
+test-extra``) give:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build, log N, commands
+     - Whole stream
+     - First to last busy cycle
+   * - LOG_N_MAX 13, NUM_BF 8, log N 13, 32 commands
+     - 0.980
+     - 0.9995
+   * - LOG_N_MAX 16, NUM_BF 8, log N 16, 8 commands
+     - 0.914
+     - 0.9999
+
+The lanes idle only for the first load, the last unload, one cycle between
+transforms, and 12 more after each scaled inverse. The whole-stream figure of
+the second row is lower only because the first load and the last unload of
+N = 2^16 are long against eight transforms.
+
+In the block's budget job (N = 2^16, L = 24, K = 8, alpha = 8, 200 cycles of
+read latency, every memory ready and valid low on a quarter of the cycles) the
+top-level testbench counted 10,485,760 lane-busy cycles, exactly 160
+transforms, in 11,887,119 cycles from SUBMIT to the completion entry, which is
+88.2% against the target of 80% (``ks_utilization``, ``make test-ks-long``).
+At log N 12 and 13 a transform is shorter than the three limbs of reads that
+each Q-target transform of step 4 needs, so the read channel sets the pace
+there.
+
+Accumulator unit
+~~~~~~~~~~~~~~~~
+
+The accumulator unit is built from a command front (``frs_ks_mac_front``),
+four coefficient lanes (``frs_ks_mac_lane``), three accumulator RAMs, the
+accumulator load path to the transform unit (``frs_ks_mac_load``) and an
+output buffer for the write engine. Its only parameter is LOG_N_MAX. Each
+accumulator is one ``frs_ram_1r1w`` of 2^LOG_N_MAX / 4 words of 144 bits,
+one quad a word, addressed by the quad index in word order.
+
+The front takes one command at a time. One cycle after it holds a command
+it reads the limb record of LID, and it then issues the read commands of a
+RAISED (KEY0 and KEY1, and the direct read for SRC = direct) or the write
+command of a COMBINE, each as soon as its client accepts it. The command
+then enters a two-entry execution queue with Q, QINV, C1 and C2 of its
+limb. Reads are therefore issued up to three commands ahead of execution,
+which hides the read latency behind the command being executed.
+
+Client ports follow the pattern of the bus engine clients:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Client
+     - Signals
+     - Engine port
+   * - key part 0
+     - ``key0_rd_*``, ``key0_rdata_*``
+     - read client 2
+   * - key part 1
+     - ``key1_rd_*``, ``key1_rdata_*``
+     - read client 3
+   * - direct input
+     - ``direct_rd_*``, ``direct_rdata_*``
+     - read client 4
+   * - output
+     - ``out_wr_*``, ``out_wdata_*``
+     - write client 2
+
+Accumulators
+^^^^^^^^^^^^
+
+The free list is a 3-bit mask. A RAISED with FIRST waits at the head of
+execution until two bits are set and takes the two lowest, part 0 in the
+lower one. They stay with the target until the last product of its LAST
+RAISED is written. The pair is then pushed into the load queue (kind P) or
+the combine queue (kind Q), both two pairs deep. The load path reads part 0
+and then part 1 of the oldest pair into an eight-entry buffer and frees each
+accumulator when the transform unit takes its last quad. A COMBINE reads the
+accumulator of its PART from the oldest pair of the combine queue and frees
+it two cycles after the read of its last word is issued, and COMBINE 1 pops
+the pair.
+Because the lower accumulator of a pair is always freed first, three
+accumulators cover the hand-over of both steps. The next target's first
+raised quad is taken two cycles after the transform unit takes the last
+quad of part 0 of the previous P pair.
+
+Pipeline
+^^^^^^^^
+
+A RAISED fires in a cycle in which the raised quad (``ul_*`` or the low 36
+bits of each direct word), a key0 beat and a key1 beat are all valid. A
+COMBINE fires on an NTT(z) quad when the output buffer has room for every
+quad in flight. Each lane holds two ``frs_mont_mul``. A RAISED multiplies the
+raised residue by both key residues, and a COMBINE multiplies the
+accumulator word by C1 and NTT(z) by C2. Cycles are counted from the
+multiplier input, which a RAISED reaches one cycle after it fires and a
+COMBINE three cycles after it fires, once its accumulator word is read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - 0
+     - multiplier input
+   * - 10
+     - accumulator read of a RAISED that is not FIRST (both parts)
+   * - 12
+     - products, read word captured
+   * - 13
+     - candidates acc + p and acc + p - q, or d = p0 - p1 and d + q
+   * - 14
+     - selection by sign, accumulator write or output buffer push, and the
+       pair of a completed target enters its queue
+
+Every RAM read is captured in a register before use, so that no logic
+follows the macro read multiplexer. Consecutive RAISED of a target touch a
+word at least N/4 >= 256 cycles apart, far beyond the 4 cycles from read to
+write. A RAISED may not fire in the two cycles after a COMBINE fires, so
+that the two kinds never reach the multipliers in the same cycle. A key
+residue at or above q, which only a job that the read engine is stopping
+can deliver, is replaced by zero to keep the multiplier contract.
+
+The control line (valid, kind, FIRST, completion flag, accumulator ids, word
+index and q) runs beside the lanes, and the valid and tag of the
+multipliers are not used. A COMBINE quad reaches the output buffer 17
+cycles after it fires. The buffer holds 32 quads in two ``frs_fifo`` banks
+of 16, written and read in turn, because one array of that size would pass
+the 4,096-bit limit of a flop array. COMBINE therefore runs at one quad a
+cycle while the write engine keeps up. Without stalls the unit sustains 0.98
+lane quads a cycle over two Q targets with three contributions each (unit
+testbench, test perf).
+
+Stop and idle
+^^^^^^^^^^^^^
+
+``stop`` and ``job_start`` clear every valid bit, the queues and the
+buffers, and return the three accumulators to the free list on the next
+cycle. During stop ``cmd_ready``, ``ul_ready`` and the ``rdata_ready``
+outputs are high, so anything offered is taken and dropped, and no bus
+command, write beat or accumulator quad is offered. ``mac_idle`` is high
+when no command, quad or product is held and all three accumulators are
+free, so a stream that ends inside a target keeps the unit busy.
+
+Checks
+^^^^^^
+
+The bound checker ``frs_ks_mac_chk`` keeps its own state for each
+accumulator (free, open for one target, complete). It asserts that every
+product is written into the open pair of the target it was fired for, that
+loads and combines read only complete accumulators and each word once, that
+an accumulator is freed only when complete and not free, that the free mask
+agrees with this state, that two users never read one accumulator in a
+cycle, that no read-modify-write read meets a pending write of the same
+word, that COMBINE parts alternate, and that every output channel holds its
+data until taken.
+
+Conversion unit
+~~~~~~~~~~~~~~~
+
+The conversion unit is split into a tile loader, a target planner, an issue
+stage and four output lanes. A command is taken when the loader and the
+planner both have room for it, and each keeps its own copy in a two-entry
+queue, so that the next command can start loading while the current one
+computes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - frs_ks_bconv
+     - command intake, tile buffer, issue stage, constant banks, output
+       queue and write command queue
+   * - frs_ks_bconv_fetch
+     - read commands (one for each tile and source row) and tile loads
+   * - frs_ks_bconv_plan
+     - one record for each tile and target: matrix row, target limb record
+       and write command
+   * - frs_ks_bconv_lane
+     - K_MAX raw 36 by 36 products (``frs_mul36``) and their carry-save sum
+   * - frs_ks_bconv_reduce
+     - reduction of the 75-bit sum with R' = 2^40 and the conditional
+       subtraction
+
+Tile buffer
+^^^^^^^^^^^
+
+The buffer has one ``frs_ram_1r1w`` of 128 quads for each of the K_MAX source
+rows. Addresses 0 to 63 are half 0 and 64 to 127 are half 1. The loader
+writes the S rows of a tile into one half, row by row in beat order, and
+marks the half full one cycle after its last write. The issue stage reads
+only a full half and releases it in the cycle in which it reads the last
+word of the last target of the tile. The loader accepts read data only for a
+half that is not full, so its next tile loads into the other half while the
+current one computes. Both sides start at half 0 after reset, job_start and
+stop, and both alternate once per tile, so they agree on the half of every
+tile without passing its index.
+
+Read commands are issued from a three-state machine (idle, limb record look-up,
+send) that runs ahead of the loads by as far as the read engine takes
+commands. Each carries 64 beats, the source limb's Q, area SCRATCH, limb
+SRC_LIMB + s, the step and the command's watermark fields. Bits 63:36 of each
+word read are dropped.
+
+Targets and constants
+^^^^^^^^^^^^^^^^^^^^^
+
+For each tile and target in turn, the planner registers the target's limb id
+(TGT_LID + t, plus SKIP_LEN from t = SKIP_AT on, modulo 32), reads the S matrix
+entries from MAT_BASE + tS onward at one a cycle, latches Q and QINV40 of the
+target, and computes the write address TGT_ADDR + 8Nt + 2048τ. A record takes
+S + 3 cycles and is prepared while the previous target issues its 64 beats.
+Entries of rows at or above S are zero, and a row mask in the record forces
+the source words of those rows to zero as well, because an unused RAM row may
+hold anything.
+
+The issue stage takes a record (a swap) when the current target issues its
+last beat, or when it is idle. The record's constants go into one of two
+banks, selected by a parity bit that toggles on every swap and travels with
+each beat. The bank is written one cycle after the swap and is read by the
+new target's first beat one cycle later still. A bank is never rewritten
+while a beat of its parity is in flight, because each target issues 64 beats
+and the pipeline is 23 cycles long. The write command of the target is queued
+at the same time (four entries), well ahead of its first output beat.
+
+Datapath
+^^^^^^^^
+
+An output beat starts in the cycle its words are read (conv_busy) and is
+pushed into the output queue 23 cycles later. Every datapath add that carries across
+more than about 20 bits is either kept in carry-save form or split in two
+halves over two stages, because synthesis of the whole block maps long adds
+as ripple chains.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle after the read
+     - Stage
+   * - 1, 2
+     - RAM output, then source words and matrix entries registered at the
+       lane inputs
+   * - 3 to 5
+     - S raw products (``frs_mul36``)
+   * - 6, 7
+     - carry-save tree, 8 to 4 and 4 to 2 vectors
+   * - 8, 9
+     - bits 19:0 and then 39:20 of the sum resolved, with bits 74:40 kept in
+       carry-save form
+   * - 10
+     - sum and QINV40 registered, after which the upper sum bits are resolved
+       in two halves and wait for the product m t
+   * - 11 to 15
+     - m = (sum mod 2^40) QINV40 mod 2^40, from one 36 by 36 product with
+       split partial products (``PP_SPLIT``) and two 4-bit cross products
+   * - 16 to 19
+     - m t, from one 36 by 36 product (split likewise) and a 4 by 36 product
+   * - 20
+     - sum / 2^40, the top bits of both products and the carry of the bits
+       below them compressed to two vectors
+   * - 21, 22
+     - u and d = u - t, low halves and then high halves (u is below 1.5 t)
+   * - 23
+     - u when d is negative, d otherwise, pushed into the output queue
+
+Flow control and stop
+^^^^^^^^^^^^^^^^^^^^^
+
+The pipeline has no stall. A beat is issued only while the count of beats
+issued and not yet taken by the write engine is below the depth of the
+output queue (28 quads of flops), which covers the 23-cycle pipeline at one
+beat a cycle. Output words are written with bits 63:36 zero. With nothing
+stalled the unit sends one beat a cycle when T is at least S, and T/S beats
+a cycle otherwise, where the loads set the pace.
+
+On stop or job_start every control register, queue and pipeline valid is
+cleared in the next cycle, all requests and ready outputs are held low while
+stop is high, and bconv_idle is high from the second cycle of stop.
+bconv_idle is the AND of the idle states of the loader, the planner and the
+issue stage, with no half full, no write command queued and no beat issued
+and not yet taken.

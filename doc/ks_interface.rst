@@ -84,8 +84,9 @@ presented in the same cycle while the port is idle, the write is served
 first. A new transaction is taken only after the previous response has been
 accepted, so the effect of every write is visible to the next transaction.
 
-Address bits 1:0 are ignored. Reads of offsets that hold no register return
-0, and bits outside the fields of a register read as 0. Writes to unused
+Address bits 1:0 are ignored. Reads of offsets that hold no register and of
+the write-only registers return 0, and bits outside the fields of a register
+read as 0. Writes to unused
 offsets and to read-only registers are ignored. Every response is OKAY except
 the refused writes listed below, which get SLVERR and change nothing.
 
@@ -421,7 +422,10 @@ Job steps
 
 The steps overlap where the data allow, so reads and writes of different
 steps interleave on the bus. Every read and write belongs to one step, given
-in this table, and an error reports that step.
+in this table, and an error reports that step. The input is read in step 1
+and again in step 4, and the two reads of a limb may be in flight together,
+so an out-of-range input word reports the step of the read that delivered it
+first.
 
 Parameter checks
 ----------------

@@ -1300,6 +1300,108 @@ both blocks (87 runs) then passed from prebuilt models in 992 s with one
 run at a time, and the Forsterite-CRT figures stayed at 2,428 of 2,428
 lines, 908 of 908 branches and 42 of 42 cover points.
 
+Key-switching engine
+--------------------
+
+The key-switching engine is verified at the top level by a testbench written
+from its interface specification and the port list of ``frs_ks_top`` alone.
+It drives the register port, serves ``m_axi`` from the Forsterite-CRT memory
+model and checks every completion entry, the whole output and, after a job
+that ends OK, every scratch limb (Y, E, W and Z) against a C reference
+model. The bound checkers of ``rtl/frs_ks_sva.f`` are compiled into every
+test. The files are in ``dv/ks`` and its README gives the details.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+``dv/ks/model/frs_ks_model.c`` is called over DPI. It computes the sums of
+the specification by other means than the block: every transform is a
+full-length radix-2 transform in 128-bit arithmetic with the word order of
+the specification, every conversion is a 128-bit sum of raw products reduced
+once at the end, and ModDown is computed as written, with inverses by
+extended Euclid. It also gives BAD_JOB, PARAM with its entry and check (the
+INVERSE group by the Fermat multiply-back), and INPUT_RANGE with its area,
+limb and step. ``dv/ks/model/crosscheck.py`` runs in ``make test-model``. It
+compares the transforms with galois, every scratch limb and the output of
+small jobs with a Python computation whose conversions are exact integer
+(CRT) sums, the descriptor rules and parameter checks with Python's own
+statement of them, and it checks the meaning of the result: with a hybrid
+switching key for s' under s over Q and P, u0 + u1 s - d s' mod Q stays
+below its noise bound for five (L, KL, K, alpha), and fails it when one
+output word is changed.
+
+Top-level testbench
+~~~~~~~~~~~~~~~~~~~
+
+``dv/ks/tb/tb_ks_top.sv`` runs the memory with 200 cycles of read latency
+and every ready and valid low on a quarter of the cycles, and can draw the B
+latency per burst from a long range so that write responses of different
+units return late and in varied order against their issue. Its monitor
+places every burst in a job, an area, a limb and a step, and fails a test on
+an access outside the running job's areas, a read of a scratch limb before
+every write of that limb has its response, a write before the used
+parameter entries are read, a request later than 16 cycles after an error
+or an abort, and ``irq`` rising with a burst outstanding. After every job,
+memory outside its output and scratch areas must be unchanged.
+
+Tests
+~~~~~
+
+``dv/ks/top/tests.list`` runs the main path first (log N 10, L = 3, K = 2,
+alpha = 2), the shapes (L = 1, one digit, alpha = 1, K = 1 and K_MAX, KL
+above L, every log N of a range, residues q - 1, chained jobs), long random
+B latency, two tenants on limb 0 and a job after an abort, every descriptor
+rule and overlap, every parameter check, INPUT_RANGE in d, the key and each
+scratch datum, bus errors on R and B in each step, ABORT in each step, reset
+in each step, the queues, the interrupt, the counters and random streams, at
+the default, layout and smallest builds. The smallest build also runs under
+Verilator in CI, and the default and layout builds in ``make test-extra``.
+``dv/ks/top/long.list`` holds the two measured figures and log N 16, run by
+``make test-long``, and ``dv/ks/top/extended.list`` the jobs at log N 13 to
+15, the largest shapes and long streams, run by ``make test-ks-extended``
+outside CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+     - Requirement
+     - Target and test
+   * - butterfly utilization, N = 2^16, L = 24, K = 8, alpha = 8
+     - 88.2%, 11.89M cycles
+     - at least 80%
+     - ``make test-long``, ks_utilization
+   * - setup cycles, L = 24, K = 8, alpha 1 to 8
+     - 12,763 at most
+     - at most 50,000
+     - ``make test-long``, ks_setup_cycles
+
+Unit testbenches of the key-switching engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each unit has a bench of its own in ``dv/ks/unit``, with expected values from
+a C reference written from the definitions over DPI or from the bench's own
+model of the unit's protocol. ``xform`` checks both directions at every log N
+of each NUM_BF, scaled and unscaled inverses, round trips, loads from both
+sources and unloads to both destinations with random stalls, and stop in
+mid-transform, and measures the lane-busy fraction (``xf_measure``).
+``bconv`` covers every S from 1 to K_MAX, T up to L_MAX + K_MAX - 1, moduli
+just below 2^36 and small ones, extreme source values, the skip rule of the
+target limb ids and stop mid-tile. ``mac`` runs the step-2 hand-over with
+three accumulators, the step-4 order with the direct products between the
+combines, and stop. ``setup`` checks every limb record, matrix entry and
+table against the reference, every parameter check and its order, composite
+moduli, the tag rule of the tables and stop in each phase followed by a job
+started in the first allowed cycle, and measures the setup cycles
+(``ks_setup_measure``). ``dma`` runs both engines against an AXI4 slave model
+with long random latencies and error injection, and the two together so
+that the B counts drive the watermarks. ``seq`` checks the validation rules
+and the four command streams against its own reference of the streams, and
+``regs`` the register map, the refusals, the interrupt, the counters and
+reset, with an access held across the rise of reset. The Verilator runs of
+the unit benches are in ``make test-extra``.
+
 Mutants
 -------
 

@@ -389,3 +389,91 @@ of the layout build in a Montgomery multiplier, from an operand register to
 a partial product. Both builds meet the clock by only a few ps, as
 Forsterite-CRT's do. The NTT mutant rows of `make mutants` and the block's
 verification gaps are in doc/verification.rst and doc/known_issues.rst.
+
+## Key-switching engine
+
+The repository also holds the key-switching engine, a second companion of
+Forsterite-CRT with its own top `frs_ks_top`, the ports of the four-step NTT
+block and the same clock. It performs hybrid key switching of one RNS
+polynomial in the NTT domain: the limbs are split into digits of α limbs,
+each digit is raised to the Q and P basis by fast basis conversion,
+multiplied by the switching key and summed, and the sum is brought back to Q
+by a second conversion. It handles N = 2^10 to 2^LOG_N_MAX, up to L_MAX Q
+limbs and K_MAX special primes of below 2^36, and keeps every intermediate
+limb in a scratch area in memory.
+
+```
+ s_axil --> frs_ks_regs <--> frs_ks_queue --> frs_ks_seq (validation, four command streams, status)
+               |                                 |
+              irq                          frs_ks_setup (checks, constants, matrix, twiddle tables)
+                                                 |
+ m_axi R --> frs_ks_dma_rd --+--> frs_ks_xform (NUM_BF lanes, ping-pong buffer) --unload--+
+                             |          ^ accumulator loads                               |
+                             +--> frs_ks_mac (key products, three accumulators, ModDown) <-+
+                             |
+                             +--> frs_ks_bconv (tiles, 4 x K_MAX products, reducers)
+ m_axi AW/W <-- frs_ks_dma_wr <-- xform unload, bconv output, mac output  (B counts per client)
+```
+
+Features:
+
+- Forward and inverse negacyclic transforms on NUM_BF lanes of both
+  directions, with a banked ping-pong buffer of two limbs, per-lane
+  two-level twiddle tables built by the setup unit for the next command, and
+  the scale of every inverse folded into its last stage.
+- Fast basis conversion of 256-coefficient tiles across up to K_MAX source
+  limbs, one output beat a cycle, each output reduced once.
+- Three accumulator limbs handed out from a free list, two Montgomery
+  multipliers on each of four coefficient lanes, and the ModDown combine
+  into the output.
+- Step 0 reads and checks the used parameter entries (range, parity, q = 1
+  mod 2N, psi range and order, distinct moduli, and every Fermat inverse
+  multiplied back) before any write, and derives every constant on the
+  setup unit's own multiplier.
+- Reads of job-written scratch wait for B watermarks counted per write
+  client. Every word read is range-checked.
+- 8-entry job queue and completion queue, abort by tag, a status with the
+  failing limb, step, check and area for every job, performance counters and
+  a level interrupt.
+- Build parameters LOG_N_MAX (10 to 16), L_MAX (2 to 24), K_MAX (1 to 8) and
+  NUM_BF (2, 4, 8).
+
+| Document | Contents |
+|---|---|
+| doc/ks_interface.rst | ports, registers, jobs, arithmetic, memory formats, errors, ordering, measured figures |
+| doc/ks_architecture.rst | command streams, unit interfaces, budgets and each unit as built |
+| dv/ks/README.rst | reference model, testbench and tests |
+| sw/include/frs_ks_regs.h | register header for software |
+
+The block is at version 0.1 and is not released. Its builds in `make lint`
+and `make elab` are the default (LOG_N_MAX 16, L_MAX 24, K_MAX 8, NUM_BF 8),
+the layout build (12, 6, 2, 4) and the smallest (10, 2, 1, 2). `make test`
+runs its model cross-check against galois, the unit benches of `dv/ks/unit`
+and the top-level tests of `dv/ks/top/tests.list`, `make test-long` runs the
+two measured figures of `dv/ks/top/long.list`, and `make test-ks-extended`
+runs the larger jobs of `dv/ks/top/extended.list` outside CI. The block is
+synthesized by `make synth-ks` (`synth-ks-full`, `synth-ks-layout`). It has
+no layout, equivalence, gate-level, coverage or formal runs yet, and its 30
+mutant rows run in `make mutants`.
+
+Measured with 200-cycle read latency and every ready and valid output of the
+memory model low at random on a quarter of the cycles:
+
+| Figure | Measured | Target | Test (make target) |
+|---|---|---|---|
+| Butterfly utilization, N = 2^16, L = 24, K = 8, α = 8, default build | 88.2% (10,485,760 lane-busy cycles in 11.89M) | at least 80% | ks_utilization (`make test-long`) |
+| Setup cycles, L = 24, K = 8, α = 1 to 8, worst | 12,763 (α = 8) | at most 50,000 | ks_setup_cycles (`make test-long`) |
+
+Synthesis for ASAP7 (RVT, slow corner) at 2.60 ns with the 80 ps setup
+uncertainty, slack by the synthesis tool's layout estimate, units built in
+place (tools/README.rst):
+
+| Build | Worst setup slack | Cells | Area | Make target |
+|---|---|---|---|---|
+| default (LOG_N_MAX 16, L_MAX 24, K_MAX 8, NUM_BF 8) | +31 ps | 710,549 | 753,353 um^2 | `make synth-ks-full` |
+| layout (LOG_N_MAX 12, L_MAX 6, K_MAX 2, NUM_BF 4) | +83 ps | 449,579 | 127,731 um^2 | `make synth-ks-layout` |
+
+The latest path of both builds is in the accumulator unit, from its
+accumulator line register to a lane operand. Macros take most of the area of
+the default build (2,332 fakeregfile_128x64 and 12 fakeregfile_64x64). The
+block's gaps are in doc/known_issues.rst.
