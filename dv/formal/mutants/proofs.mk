@@ -1,7 +1,7 @@
 PYTHON ?= python3
 BUILD ?= build
 PROOFS_BUILD ?= $(BUILD)/mutant-proofs
-MUTANT_PROOFS := m08 m21 m42 m34
+MUTANT_PROOFS := m08 m21 m42 m34 m74 m84
 
 .PHONY: mutant-proofs
 

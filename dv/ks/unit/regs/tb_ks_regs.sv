@@ -332,6 +332,21 @@ module tb_ks_regs;
     end
   end
 
+  // no transfer is taken or answered while reset is low and in the cycle it rises
+  logic rst_sampled = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_sampled) begin
+      if (s_axil_awready || s_axil_wready || s_axil_arready) begin
+        fail_msg("register port ready while reset is low or rising");
+      end
+      if (s_axil_bvalid || s_axil_rvalid || irq) begin
+        fail_msg("response or irq while reset is low or rising");
+      end
+    end
+    rst_sampled <= rst_n;
+  end
+
   int seed = 1;
 
   initial begin
@@ -557,6 +572,45 @@ module tb_ks_regs;
     count_conv = 0;
     for (int off = 'h00C; off <= 'h080; off += 4) read_expect(off, 0);
     expect_eq("irq after reset", irq, 0);
+
+    // a write held across the rise of reset is taken in the first cycle after it
+    @(negedge clk);
+    rst_n = 1'b0;
+    s_axil_awvalid = 1'b1;
+    s_axil_wvalid = 1'b1;
+    s_axil_awaddr = `FRS_KS_REG_JOB_TAG;
+    s_axil_wdata = 32'h0000_5A3C;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    expect_eq("awready in the first cycle after reset", s_axil_awready, 1);
+    expect_eq("wready in the first cycle after reset", s_axil_wready, 1);
+    @(negedge clk);
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid = 1'b0;
+    s_axil_bready = 1'b1;
+    while (!s_axil_bvalid) @(negedge clk);
+    expect_eq("response of the write held across reset", s_axil_bresp, OKAY);
+    @(negedge clk);
+    s_axil_bready = 1'b0;
+    read_expect(`FRS_KS_REG_JOB_TAG, 32'h0000_5A3C);
+
+    // and so is a read
+    @(negedge clk);
+    rst_n = 1'b0;
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr = `FRS_KS_REG_VERSION;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    expect_eq("arready in the first cycle after reset", s_axil_arready, 1);
+    @(negedge clk);
+    s_axil_arvalid = 1'b0;
+    s_axil_rready = 1'b1;
+    while (!s_axil_rvalid) @(negedge clk);
+    expect_eq("read held across reset", s_axil_rdata, `FRS_KS_VERSION_VALUE);
+    @(negedge clk);
+    s_axil_rready = 1'b0;
 
     repeat (5) @(negedge clk);
     if (errors == 0) begin

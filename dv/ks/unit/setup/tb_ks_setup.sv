@@ -482,6 +482,32 @@ module tb_ks_setup;
     job_start <= 1'b0;
   endtask
 
+  // ring products of the power items, counted as their results return
+  int psi_products;
+  int spow_products;
+
+  always @(posedge clk) begin
+    if (job_start) begin
+      psi_products  <= 0;
+      spow_products <= 0;
+    end else if (dut.u_ring.step) begin
+      if (dut.u_ring.cur_kind == 3'd0) psi_products <= psi_products + 1;
+      if (dut.u_ring.cur_kind == 3'd1) spow_products <= spow_products + 1;
+    end
+  end
+
+  // every used slot runs 1 + log N products of PSI and max(alpha, K) of SPOW
+  task automatic check_products();
+    int used = j_l + j_k;
+    int spow_each = (j_alpha > j_k) ? j_alpha : j_k;
+    if (psi_products != used * (1 + j_logn)) begin
+      fail_msg($sformatf("%0d PSI products, expected %0d", psi_products, used * (1 + j_logn)));
+    end
+    if (spow_products != used * spow_each) begin
+      fail_msg($sformatf("%0d SPOW products, expected %0d", spow_products, used * spow_each));
+    end
+  endtask
+
   task automatic check_records();
     int used  [$];
     int fields[6] = '{R_Q, R_QINV, R_QINV40, R_SCALE, R_C1, R_C2};
@@ -597,6 +623,7 @@ module tb_ks_setup;
     end
     if (setup_done) begin
       passed = 1'b1;
+      check_products();
       if (built_count == 0) fail_msg("setup_done before the first table");
     end
     @(posedge clk);
