@@ -190,6 +190,20 @@ module tb_ks_mac;
   } target_t;
 
   target_t targets[$];
+
+  // commands in execution order, for the firing rules
+  typedef struct {
+    bit comb;
+    bit first;
+    bit direct;
+  } exec_t;
+
+  exec_t exec_q[$];
+  int exec_fires = 0;
+  longint exec_since = 0;
+  longint comb_fired = -100;
+  int fire_checks = 0;
+  int after_comb_checks = 0;
   longint unsigned acc_ref[2][int][];
   int log_n = 10;
   int quads = 256;
@@ -339,6 +353,7 @@ module tb_ks_mac;
       end
     end
 
+    exec_q.push_back('{comb: 1'b0, first: first, direct: direct});
     cmd_q.push_back(make_cmd(
                     `FRS_KS_MOP_RAISED,
                     direct,
@@ -405,6 +420,7 @@ module tb_ks_mac;
       wdata_exp_q.push_back(beat);
     end
 
+    exec_q.push_back('{comb: 1'b1, first: 1'b0, direct: 1'b0});
     cmd_q.push_back(make_cmd(
                     `FRS_KS_MOP_COMBINE,
                     1'b0,
@@ -487,6 +503,10 @@ module tb_ks_mac;
 
   task automatic flush();
     cmd_q.delete();
+    exec_q.delete();
+    exec_fires = 0;
+    exec_since = cycle;
+    comb_fired = -100;
     ul_q.delete();
     ul_mark_q.delete();
     acc_exp_q.delete();
@@ -631,6 +651,38 @@ module tb_ks_mac;
           fail($sformatf("accumulator quad %0h, expected %0h", acc_data, want));
         if (mark >= 0) part0_loaded[mark] = cycle;
         if (check_data) words_checked += 4;
+      end
+    end
+  end
+
+  // firing rules: a raised quad is taken in every cycle in which its source,
+  // key0 and key1 beats are valid, except in the two cycles after a combine
+  // quad is taken; a FIRST raised limb is left out because it also waits for
+  // two free accumulators
+  always @(posedge clk) begin
+    if (rst_n && !stop && exec_q.size() > 0) begin
+      automatic exec_t head = exec_q[0];
+      automatic bit raised_take = rdata_valid[0] && rdata_ready[0];
+      automatic bit comb_take = ul_valid && ul_ready && !rdata_ready[0];
+      automatic bit src_valid = head.direct ? rdata_valid[2] : ul_valid;
+      if (comb_take && !head.comb) fail("NTT(z) quad taken while a raised limb runs");
+      if (raised_take && head.comb) fail("raised quad taken while a combine runs");
+      if (raised_take && cycle - comb_fired <= 2)
+        fail($sformatf("raised quad taken %0d cycles after a combine quad", cycle - comb_fired));
+      if (!head.comb && !head.first && cycle > exec_since && cycle - comb_fired > 2 && src_valid
+          && rdata_valid[0] && rdata_valid[1]) begin
+        if (!raised_take) fail("raised quad not taken with its source and keys valid");
+        fire_checks++;
+        if (cycle - comb_fired == 3) after_comb_checks++;
+      end
+      if (comb_take) comb_fired = cycle;
+      if (raised_take || comb_take) begin
+        exec_fires++;
+        if (exec_fires == quads) begin
+          void'(exec_q.pop_front());
+          exec_fires = 0;
+          exec_since = cycle;
+        end
       end
     end
   end
@@ -904,6 +956,7 @@ module tb_ks_mac;
         $display("perf: %0d lane quads in %0d cycles, %0.3f a cycle", lane_quads,
                  last_beat - first_fire + 1, rate);
         if (rate < 0.93) fail($sformatf("lane rate %0.3f below 0.93", rate));
+        if (after_comb_checks == 0) fail("no raised limb was ready as a combine ended");
       end
 
       // the largest ring of the build
@@ -917,6 +970,8 @@ module tb_ks_mac;
 
     $display("mac bench %s, LOG_N_MAX %0d: %0d words, %0d beats, %0d commands checked, %0d waits",
              test, LOG_N_MAX, words_checked, beats_checked, cmds_checked, handover_waits);
+    $display("firing rule checked in %0d cycles, %0d of them three cycles after a combine",
+             fire_checks, after_comb_checks);
     if (errors == 0 && words_checked > 0 && cmds_checked > 0) begin
       $display("TEST PASSED");
     end else begin
