@@ -477,14 +477,17 @@ units were integrated.
        the output are wrong with status OK.
      - medium
      - N^-1 is q - (q - 1)/N, exact for every q = 1 mod 2N.
-     - the composite cases of the setup bench (``ks_setup_fail``)
+     - the SCALE of every limb record against the reference in the setup
+       bench (``ks_setup_good``). No job runs on a composite modulus that
+       passes every check (doc/known_issues.rst).
    * - A write engine that issues 8-beat bursts when a client stalls. A
        limb is then more than N/64 bursts, and a conversion is released
        after half of Y_0 is written.
      - medium
      - Bursts never cross a 512-byte boundary, so every limb is N/64 bursts
        of 16 beats.
-     - the burst assertions of ``frs_ks_axi_chk``, the write engine bench
+     - the write engine bench, which fails on any burst of a limb that is
+       not 16 beats (``ks_dma_wr_limbs``, ``ks_dma_wr_basic``)
    * - ABORT taken one cycle before an out-of-range word reaches the
        sequencer over a shorter path. The order of same-cycle events at the
        ports cannot be kept over paths of unequal latency.

@@ -281,5 +281,10 @@ targets (``ks_utilization``, ``ks_setup_cycles``) and both syntheses meet
    * - The bench checks of the setup unit's ring product counts and of its
        stop phases read internal signals of the unit.
      - A rework of the ring's internals must update the bench.
+   * - No test runs a job on a composite modulus that passes every
+       parameter check (for example p_0 = 12289 · 40961 with K = 1).
+     - The composite cases of the tests all fail the INVERSE check. The
+       N^-1 that such a job needs is the exact q - (q - 1)/N, checked
+       against the reference for prime moduli only.
    * - ``frs_ks_top.v`` is 689 lines, almost all port maps.
      - It holds no logic beyond the reset gating of the memory handshakes.

@@ -79,7 +79,7 @@ first nine targets of this table in two lanes side by side, the simulations
 in one pool, then `coverage`) and the checks (`lint`, `elab`, `formal`,
 `mutant-proofs`, `mutants`, `garner-fault`), with as many jobs as the cores
 it may use, and prints the wall and CPU time of every phase and the CPU time
-of the whole run (doc/verification.rst, Run time). Both blocks are covered
+of the whole run (doc/verification.rst, Run time). The three blocks are covered
 where a target names them. `.ci/run` took 725 s on an idle 8-core machine
 and 2,205 s limited to two cores (`taskset -c 0,1`), on the tree before the
 virtual environment and the restart tests of the NTT setup unit, and has not
@@ -89,9 +89,9 @@ under Verilator, and every testbench still runs under both simulators.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on each shipped build of both blocks |
+| `make lint` | Verilator `-Wall` and slang on each shipped build of every block |
 | `make test` | model cross-checks against galois, then the unit and top-level tests of the test lists |
-| `make test-long` | the tests of dv/top/long.list and dv/ntt/top/long.list |
+| `make test-long` | the tests of dv/top/long.list, dv/ntt/top/long.list and dv/ks/top/long.list |
 | `make elab` | synthesis reads the design and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | planted one-line faults run against their tests |
 | `make mutant-proofs` | equivalence proofs of the surviving mutants |
@@ -103,8 +103,11 @@ under Verilator, and every testbench still runs under both simulators.
 | `make pnr` | layout of the whole top of the layout build, its report, then `make signoff` |
 | `make signoff` | equivalence of the synthesized and routed netlists with the RTL, and the gate-level test and the reset test from X on the routed netlist |
 | `make synth-ntt`, `make pnr-ntt`, `make signoff-ntt` | the same three steps for the four-step NTT block |
+| `make synth-ks` | synthesis of the key-switching engine at its default and layout builds (`synth-ks-full`, `synth-ks-layout`) |
+| `make test-ks-extended` | the larger jobs of the key-switching engine, dv/ks/top/extended.list |
 
-`make synth`, `make pnr` and `make signoff` and their NTT twins run outside CI. The shipped
+`make synth`, `make pnr` and `make signoff`, their NTT twins, `make synth-ks` and
+`make test-ks-extended` run outside CI. The shipped
 builds are the default (LOG_N_MAX 16, L_MAX 24, NUM_BF 8), the layout build
 (LOG_N_MAX 12, L_MAX 6), LOG_N_MAX 10 with L_MAX 2 and NUM_BF 2, and NUM_BF 4.
 The full size is synthesized and timed by `make synth`. The layout runs at
