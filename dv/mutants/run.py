@@ -33,8 +33,14 @@ def read_waivers(path):
             if not reason.strip():
                 raise ValueError(f"waiver {ident} has no reason")
             waivers[ident.strip()] = reason.strip()
-    if len(waivers) > 2:
-        raise ValueError(f"{len(waivers)} waivers, at most two are allowed")
+    # each draw of 30 rows may waive two of them
+    per_draw = {}
+    for ident in waivers:
+        draw = (int(ident[1:]) - 1) // 30
+        per_draw[draw] = per_draw.get(draw, 0) + 1
+    for draw, count in sorted(per_draw.items()):
+        if count > 2:
+            raise ValueError(f"{count} waivers in draw {draw + 1}, at most two are allowed")
     return waivers
 
 

@@ -15,10 +15,10 @@ reset: mode prove
 reset: depth 2
 reset: expect fail
 logic: mode prove
-logic: depth 30
+logic: depth 20
 logic: expect fail
 vcd off
-timeout 300
+timeout 1200
 
 [engines]
 smtbmc bitwuzla

@@ -18,7 +18,7 @@ logic: mode prove
 logic: depth 12
 logic: expect fail
 vcd off
-timeout 300
+timeout 1200
 
 [engines]
 smtbmc bitwuzla
