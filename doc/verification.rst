@@ -1602,6 +1602,26 @@ Verilation itself took 34 to 44 s of each build.
 Measured runs
 ~~~~~~~~~~~~~
 
+With the key-switching engine, ``.ci/run`` was run once from a clean clone
+with an empty HOME on the otherwise idle 8-core machine. It took 2,380 s
+(39.7 minutes, against the aim of 30), ``make ci`` 2,351 s, and the phases
+used 16,381 s of CPU time (test-model 86 s, test-sims 13,855 s, coverage
+1,676 s, lint 238 s, elab 8 s, formal 285 s, mutant-proofs 233 s). Every
+simulation passed (6,442, 338 and 1,088 model cross-checks, 434 unit,
+top-level and long tests, and the coverage runs), and so did lint, elab and
+the 26 formal proofs. The run failed in ``make mutant-proofs``: the control
+task ``logic`` of the new proof m74, which must fail, reached its 300 s
+time-out on the loaded machine, so ``make mutants`` and ``make garner-fault``
+did not run in it. The task's depth was then cut from 30 to 20 (its
+counterexample is at step 18) and the time-outs of m74 and m84 raised to
+1,200 s, and ``make mutant-proofs``, ``make mutants`` and ``make
+garner-fault`` were run again on their own (Mutants). No run limited to two
+cores was made with the key-switching engine. Half the CPU time, about 137
+minutes, is above both the aim of 100 minutes and CI's limit of 120 minutes
+(doc/known_issues.rst).
+
+The figures below are from before the key-switching engine.
+
 ``.ci/run`` was run twice on the tree of both blocks before the virtual
 environment of ``.ci/run``, the live lines of the setup unit and the tests
 that came with them, each time from a clean clone with an empty HOME, on the

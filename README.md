@@ -80,10 +80,11 @@ in one pool, then `coverage`) and the checks (`lint`, `elab`, `formal`,
 `mutant-proofs`, `mutants`, `garner-fault`), with as many jobs as the cores
 it may use, and prints the wall and CPU time of every phase and the CPU time
 of the whole run (doc/verification.rst, Run time). The three blocks are covered
-where a target names them. `.ci/run` took 725 s on an idle 8-core machine
-and 2,205 s limited to two cores (`taskset -c 0,1`), on the tree before the
-virtual environment and the restart tests of the NTT setup unit, and has not
-been run whole since. Each test runs under one simulator only. A top-level
+where a target names them. With the key-switching engine, `.ci/run` took
+2,380 s on an idle 8-core machine, with 16,381 s of CPU time, and failed on a
+time-out of one mutant proof, which was then given a shorter depth and rerun
+on its own. It has not been run on two cores with the key-switching engine
+(doc/verification.rst, Run time). Each test runs under one simulator only. A top-level
 test that has a coverage twin of the same seed runs only in `make coverage`,
 under Verilator, and every testbench still runs under both simulators.
 
