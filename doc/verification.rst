@@ -1615,7 +1615,11 @@ time-out on the loaded machine, so ``make mutants`` and ``make garner-fault``
 did not run in it. The task's depth was then cut from 30 to 20 (its
 counterexample is at step 18) and the time-outs of m74 and m84 raised to
 1,200 s, and ``make mutant-proofs``, ``make mutants`` and ``make
-garner-fault`` were run again on their own (Mutants). No run limited to two
+garner-fault`` were run again on their own on the final tree: every proof
+and control ended as expected (m74's control in about 70 s), ``make
+mutants`` closed with 81 passed and 0 failed (the 30 key-switching rows: 27
+killed, m74 and m84 proved, m79 waived), and the Garner distance fault was
+caught. No run limited to two
 cores was made with the key-switching engine. Half the CPU time, about 137
 minutes, is above both the aim of 100 minutes and CI's limit of 120 minutes
 (doc/known_issues.rst).
