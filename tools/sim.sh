@@ -1,8 +1,13 @@
 #!/usr/bin/env bash
 # simulator front end: sim.sh [--lib LIB.so]... [--random-start SEED --random-start-module M]
 # [other simulator arguments]; the rest is passed through unchanged
+
+# one thread a run (SIM_THREADS overrides it): the test runner fills every core
+# with runs, and under that load the simulator's own threads doubled the CPU
+# time of a run; a run ends at its 20th error, so that an assertion firing on
+# every cycle ends the run instead of the runner's time-out
 set -euo pipefail
-args=()
+args=(--threads "${SIM_THREADS:-1}" --build-threads "${SIM_THREADS:-1}" --stop-after-errors 20)
 while [ $# -gt 0 ]; do
   case "$1" in
     --lib) args+=(-sv_lib "${2%.so}"); shift 2 ;;
