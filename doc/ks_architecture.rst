@@ -1243,7 +1243,7 @@ In the block's budget job (N = 2^16, L = 24, K = 8, alpha = 8, 200 cycles of
 read latency, every memory ready and valid low on a quarter of the cycles) the
 top-level testbench counted 10,485,760 lane-busy cycles, exactly 160
 transforms, in 11,887,119 cycles from SUBMIT to the completion entry, which is
-88.2% against the target of 80% (``ks_utilization``, ``make test-ks-long``).
+88.2% against the target of 80% (``ks_utilization``, ``make test-long``).
 At log N 12 and 13 a transform is shorter than the three limbs of reads that
 each Q-target transform of step 4 needs, so the read channel sets the pace
 there.

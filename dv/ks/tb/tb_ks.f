@@ -1,5 +1,9 @@
 -f rtl/frs_ks.f
 -f rtl/frs_ks_sva.f
+rtl/frs_ram_macro.v
+syn/models/fakeregfile_128x64.v
+syn/models/fakeregfile_64x64.v
+syn/models/fakeregfile_32x46.v
 +incdir+dv/ks/top
 dv/tb/frs_tb_pkg.sv
 dv/tb/frs_tb_if.sv
