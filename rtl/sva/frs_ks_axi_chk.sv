@@ -57,6 +57,11 @@ module frs_ks_axi_chk (
     return int'(beat) + int'(len) < 128;
   endfunction
 
+  // and inside the 512-byte block of its first byte
+  function automatic bit in_block(input logic [3:0] beat, input logic [7:0] len);
+    return int'(beat) + int'(len) < 16;
+  endfunction
+
   // requests count from the first cycle they are presented
   logic ar_wait;
   logic aw_wait;
@@ -222,6 +227,26 @@ module frs_ks_axi_chk (
   else begin
     fails++;
     $error("ks_axi: write burst at %h of %0d beats crosses 4 KiB", m_axi_awaddr, m_axi_awlen + 1);
+  end
+
+  a_ar_block :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> in_block(
+      m_axi_araddr[8:5], m_axi_arlen
+  ))
+  else begin
+    fails++;
+    $error("ks_axi: read burst at %h of %0d beats crosses 512 bytes", m_axi_araddr,
+           m_axi_arlen + 1);
+  end
+
+  a_aw_block :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> in_block(
+      m_axi_awaddr[8:5], m_axi_awlen
+  ))
+  else begin
+    fails++;
+    $error("ks_axi: write burst at %h of %0d beats crosses 512 bytes", m_axi_awaddr,
+           m_axi_awlen + 1);
   end
 
   a_wstrb :

@@ -153,7 +153,7 @@ module frs_ks_dma_wr_chk #(
           why = $sformatf("client %0d burst at %h with no command", c, sel_addr);
         end else begin
           if (sel_addr[39:5] != cmd_q[c][0].addr || sel_addr[4:0] != 5'd0 || len < 1 ||
-              len > 16 || len > cmd_q[c][0].left || int'(sel_addr[11:5]) + len > 128) begin
+              len > 16 || len > cmd_q[c][0].left || int'(sel_addr[8:5]) + len > 16) begin
             split_bad <= 1'b1;
             why = $sformatf(
                 "client %0d burst %h+%0d, command at %h with %0d beats left",
