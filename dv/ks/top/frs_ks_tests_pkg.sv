@@ -49,6 +49,18 @@ package frs_ks_tests_pkg;
         "shape": test_shape();
         "utilization": test_utilization();
         "setup_cycles": test_setup_cycles();
+        "meet_registers": test_meet_registers();
+        "meet_abort_stray": test_meet_abort_stray();
+        "meet_abort_after_b": test_meet_abort_after_b();
+        "meet_two_events": test_meet_two_events();
+        "meet_later_error": test_meet_later_error();
+        "meet_pop_at_entry": test_meet_pop_at_entry();
+        "meet_submit_at_entry": test_meet_submit_at_entry();
+        "meet_abort_at_entry": test_meet_abort_at_entry();
+        "meet_submit_at_leave": test_meet_submit_at_leave();
+        "meet_pop_full": test_meet_pop_full();
+        "meet_pop_keeps_irq": test_meet_pop_keeps_irq();
+        "meet_abort_at_leave": test_meet_abort_at_leave();
         default: tb_fail($sformatf("unknown test '%s'", name));
       endcase
       tb_check(inflight.size() == 0, $sformatf("%0d jobs of the test never completed",
@@ -1084,6 +1096,7 @@ package frs_ks_tests_pkg;
 
     `include "frs_ks_stream.svh"
     `include "frs_ks_measure.svh"
+    `include "frs_ks_meet.svh"
   endclass
 
 endpackage
