@@ -176,7 +176,7 @@ module frs_ks_setup_chk #(
   else $error("%m: table or result under stop");
 
   a_stop_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(stop) |-> ##[1:2*MONT_LAT] setup_idle)
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(stop) |-> ##[1:MONT_LAT+1] setup_idle)
   else $error("%m: setup not idle soon after stop");
 
   a_idle_quiet :
