@@ -843,9 +843,10 @@ package frs_ks_tests_pkg;
       wait_cpl();
       pop_cpl(job);
       settled(job);
-      // both outcomes are allowed within a few cycles of the entry
-      if (taken + 3 < written || frs_ks_f_cpl_status(job.cpl_info) == ST_ABORTED &&
-          taken <= written + 2)
+      // both outcomes are allowed before the job must have left the queue and
+      // within a few cycles of the entry
+      if (taken >= job.submit_cycle + 4 && taken + 3 < written ||
+          frs_ks_f_cpl_status(job.cpl_info) == ST_ABORTED && taken <= written + 2)
         job.want_status = ST_ABORTED;
       $display("%0d: ABORT of a %s descriptor taken in cycle %0d, entry written in cycle %0d",
                tb.cycle, bad ? "bad" : "good", taken, written);
