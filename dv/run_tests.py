@@ -12,6 +12,7 @@ import queue
 import re
 import resource
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -28,6 +29,9 @@ TIMES_LOCK = threading.Lock()
 SHARED_BUILDS = {}
 SHARED_BUILD_TIMEOUT = 3600
 MODEL_BUILD_JOBS = 4
+# the Verilator runtime and the C models are alike in every model, so a
+# compiler cache builds them once a run instead of once a model
+OBJCACHE = " OBJCACHE=ccache" if shutil.which("ccache") else ""
 SOURCE_DIRS = ["rtl", "dv", "sw/include"]
 SOURCE_EXTS = (".v", ".sv", ".vh", ".svh", ".f", ".c", ".h")
 _SOURCE_DIGEST = None
@@ -172,7 +176,7 @@ def verilator_command(test, work, coverage=False, obj=None, jobs=MODEL_BUILD_JOB
              "-f", test.filelist, "--top-module", test.top, "--Mdir", obj,
              "-o", "sim", "-j", str(jobs),
              "-CFLAGS", f"-I{os.path.join(ROOT, 'sw/include')} -I{os.path.join(ROOT, 'dv/model')}",
-             "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0"]
+             "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0" + OBJCACHE]
     if coverage:
         build += ["--coverage-line", "--coverage-user"]
     for define in test.defines:
@@ -422,6 +426,7 @@ def main():
     os.makedirs(args.build, exist_ok=True)
     models_dir = os.path.abspath(args.models or os.path.join(args.build, "models"))
     os.makedirs(models_dir, exist_ok=True)
+    os.environ.setdefault("CCACHE_DIR", os.path.join(models_dir, "ccache"))
     times_path = os.path.join(args.build, "times.tsv")
     with open(times_path, "w") as handle:
         handle.write("# kind\tname\twall s\tcpu s\tstatus\n")
