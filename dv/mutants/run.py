@@ -205,8 +205,10 @@ def main():
         tests.setdefault(draw.TEST_LISTS[row["unit"]], set()).add(row["test"])
     baseline = {}
     for test_list, names in sorted(tests.items()):
+        # each test of a list gets the time of a row, as the rows do
+        limit = args.timeout * -(-len(names) // args.jobs)
         baseline.update(run_tests(os.path.join(base, "tree"), test_list, sorted(names),
-                                  os.path.join(base, "sim"), args.jobs, args.timeout))
+                                  os.path.join(base, "sim"), args.jobs, limit))
     broken = sorted(n for n, r in baseline.items() if r[0] != "PASS")
     for name in broken:
         print(f"baseline {name} fails without a mutant: {baseline[name][1]}")
