@@ -1402,6 +1402,164 @@ and the four command streams against its own reference of the streams, and
 reset, with an access held across the rise of reset. The Verilator runs of
 the unit benches are in ``make test-extra``.
 
+Required tests
+~~~~~~~~~~~~~~
+
+Each required test of the block is traced below to the tests that check it.
+A test is counted only when its checks can fail and when it compares every
+field of the completion entry and, where the item asks for it, the whole
+output and scratch area with the reference model. ``tests.list`` and
+``long.list`` run in CI, except the runs of ``tests.list`` marked for the
+extra suite, which run in ``make test-extra``. ``extended.list`` runs outside
+CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Tests
+     - Builds
+     - List
+     - Result
+   * - Reference model: full-length transforms, conversions as 128-bit sums
+       reduced at the end, ModDown as in the Arithmetic section, expected Y,
+       E, W and Z, and a cross-check with galois and of the noise of
+       u0 + u1 s - d s' for several (L, K, alpha)
+     - crosscheck.py
+     - none (C model)
+     - ``make test-model``
+     - checked
+   * - Top-level testbench: sparse memory, random ready and valid on every
+       channel, 200 cycles of read latency, long random B latency, and every
+       write address against the running job's output and scratch areas
+     - every top-level test
+     - default, layout, smallest
+     - tests.list
+     - checked
+   * - 1, main path at log N 10, L 3, K 2, alpha 2
+     - ks_smoke, ks_layout_smoke, ks_small_smoke
+     - default, layout, smallest
+     - tests.list
+     - checked. The smallest build runs L 2, K 1, alpha 1, the largest shape
+       it takes.
+   * - 2, shapes: L = 1, alpha at or above L, alpha = 1, K = 1 and K_MAX,
+       KL above L, log N 10 and LOG_N_MAX, residues q - 1 in d and the key,
+       two chained key switches
+     - ks_l1, ks_one_digit, ks_alpha1, ks_k_bounds, ks_kl_below,
+       ks_logn_10_12, ks_minus_one, ks_chain, the layout and smallest runs of
+       the same tests, ks_logn_16
+     - default, layout, smallest
+     - tests.list, with log N 16 in long.list and log N 13 to 15 in
+       extended.list
+     - checked
+   * - 3, smallest and largest K on every build with the accumulator
+       checker compiled in
+     - ks_k_bounds, ks_layout_k_bounds, ks_small_shapes
+     - default, layout, smallest
+     - tests.list
+     - checked
+   * - 4, B responses of different clients in varied order under long B
+       latency
+     - ks_b_latency, ks_layout_b_latency, ks_small_b_latency
+     - default, layout, smallest
+     - tests.list
+     - checked. The memory model answers B in issue order, as AXI requires
+       for the single write ID, so only the interleaving of the clients'
+       responses and their delays vary.
+   * - 5, two tenants on limb 0 at the same log N back to back, and a job
+       right after an abort in step 1
+     - ks_tenants, ks_layout_tenants, ks_small_chain
+     - default, layout, smallest
+     - tests.list
+     - checked
+   * - 6, BAD_JOB for every range and alignment rule, every area ending past
+       2^40 and every pair of overlapping areas, with no memory access
+     - ks_bad_jobs, ks_area_top, ks_layout_bad_jobs, ks_small_bad_jobs
+     - default, layout, smallest
+     - tests.list
+     - checked
+   * - 7, PARAM for every entry check, equal Q moduli in two digits, a Q
+       modulus equal to a P modulus and a composite modulus caught by
+       INVERSE
+     - ks_param_checks, ks_layout_param_checks, ks_small_param_checks
+     - default, layout, smallest
+     - tests.list
+     - checked
+   * - 8, INPUT_RANGE in d, in the key and in each scratch datum, with
+       scratch changed between its write and its read-back
+     - ks_input_range, ks_scratch_changed, ks_layout_input_range,
+       ks_small_input_range
+     - default, layout, smallest
+     - tests.list
+     - weaker. Key and scratch words are made out of range only with bits
+       above bit 35 set. A word below 2^36 that is at or above the modulus
+       of its limb is tried in d alone, so a key or scratch word compared
+       with the wrong limb's modulus would pass.
+   * - 9, BUS_ERROR on R and on B in each step
+     - ks_bus_error, ks_layout_bus_error, ks_small_bus_error
+     - default, layout, smallest
+     - tests.list
+     - checked. B errors are injected in steps 1 to 4, because step 0
+       writes nothing.
+   * - 10, ABORT in each step, and the stop bound measured
+     - ks_abort, ks_layout_abort, ks_small_abort, ks_perf_later
+     - default, layout, smallest
+     - tests.list
+     - checked
+   * - 11, reset in each step, and an access in the first cycle after reset
+     - ks_reset_mid_job, ks_small_abort
+     - default, smallest
+     - tests.list
+     - checked
+   * - 12, full queues, a refused SUBMIT, the interrupt, the performance
+       counters, and perf in any position of a run of several tests
+     - ks_job_queue_full, ks_cpl_queue_full, ks_irq, ks_perf, ks_perf_later,
+       ks_small_queues
+     - default, smallest
+     - tests.list
+     - weaker. PERF_LANE_BUSY is only held between the butterfly count over
+       NUM_BF and the cycles of the jobs, although every transform adds
+       exactly N log N / (2 NUM_BF) busy cycles. A counter that also counted
+       stalled cycles of a transform would pass here and raise the
+       utilization figure of item 14.
+   * - 13, random streams of mixed shapes with failing, aborted and chained
+       jobs queued behind good ones, and memory outside each job's output
+       and scratch areas unchanged
+     - ks_random_1, ks_layout_random, ks_small_random, and the long streams
+       ks_random_long, ks_layout_random_long, ks_small_random_long
+     - default, layout, smallest
+     - tests.list, with the long streams in extended.list
+     - checked
+   * - 14, utilization of at least 80% over the budget job with the cycles
+       of each step, and setup within 50,000 cycles at L 24, K 8 for every
+       alpha
+     - ks_utilization, ks_setup_cycles
+     - default
+     - long.list
+     - weaker. Both run with every write response 100 cycles after the last
+       W beat of its burst, while the figures are defined with 1 to 40
+       cycles.
+   * - Transform unit: both directions at every log N of NUM_BF 2, 4 and 8,
+       scale, round trip, both sources and destinations with stalls,
+       changing commands, stop, lane-busy fraction
+     - the xf runs of the unit's list
+     - LOG_N_MAX 10, 12, 13 and 16
+     - tests.list
+     - weaker. Log N 16 at NUM_BF 2, 4 and 8 (xf_n16_bf8, xf_n16_bf4,
+       xf_n16_bf2, xf_n16_measure) runs in ``make test-extra`` only, outside
+       CI. Log N changes only from one job to the next, with the unit idle in
+       between, as in the block.
+   * - Conversion unit: every S and T, moduli near 2^36 and small, source
+       values q_s - 1 and 2^36 - 1, stalls on every port, stop in a tile
+     - the ks_bconv runs of the unit's list
+     - default, layout, smallest, K_MAX 1 at LOG_N_MAX 16, K_MAX 8 at
+       LOG_N_MAX 10
+     - tests.list
+     - weaker. The stop is raised after a set or random number of cycles,
+       and the bench does not check that it falls inside a tile. In
+       ks_bconv_stop_default the first stop, after 40 cycles, comes before
+       the first output beat.
+
 Mutants
 -------
 
