@@ -470,8 +470,7 @@ units were integrated.
      - medium
      - Receive buffers of 128 beats for each key and the direct client and
        256 for the transform and conversion clients.
-     - ``ks_utilization``, the single-client read rate of the read engine
-       bench
+     - ``ks_utilization``, ``ks_dma_rd_perf`` and ``ks_dma_rd_perf_stalls``
    * - log N 10, L = KL = K = α = 1, p_0 = 12289 · 40961, a composite that
        passes every check. An N^-1 taken by Fermat is wrong, so W, Z and
        the output are wrong with status OK.
@@ -479,7 +478,7 @@ units were integrated.
      - N^-1 is q - (q - 1)/N, exact for every q = 1 mod 2N.
      - the SCALE of every limb record against the reference in the setup
        bench (``ks_setup_good``). No job runs on a composite modulus that
-       passes every check (doc/known_issues.rst).
+       passes every check (Known issues, Key-switching engine).
    * - A write engine that issues 8-beat bursts when a client stalls. A
        limb is then more than N/64 bursts, and a conversion is released
        after half of Y_0 is written.
@@ -494,7 +493,8 @@ units were integrated.
      - medium
      - Every event is taken at most 8 cycles after it occurs at the ports,
        and events closer than that may be reported either way.
-     - ``ks_abort``, ``ks_input_range``, ``ks_bus_error``
+     - ``ks_abort``, ``ks_input_range``, ``ks_bus_error``,
+       ``ks_layout_meet_two_events``, ``ks_layout_meet_later_error``
    * - ABORT right after SUBMIT, during validation, and after the last B
        response of a job. The outcome depends on latencies the
        specification did not give.
@@ -503,7 +503,8 @@ units were integrated.
        cycles) and the completion latency of a finished job (64 cycles) are
        specified, and an ABORT after the last B response may give either
        status.
-     - ``ks_abort``
+     - ``ks_abort``, ``ks_layout_meet_abort_after_b``,
+       ``ks_small_meet_abort_at_leave``, ``ks_small_meet_abort_at_entry``
    * - K = 2, dnum = 2, read literally. The early E_(0,p_(k+1)) is issued
        again in the loop of p_(k+1), and the direct RAISED of d_(i+1) is
        issued twice, so the job hangs.

@@ -248,7 +248,8 @@ targets (``ks_utilization``, ``ks_setup_cycles``) and both syntheses meet
    * - Item
      - State
    * - No layout, equivalence proof, gate-level test, reset test from X,
-       coverage measurement or SymbiYosys proof of the block.
+       coverage measurement or formal proof of the block's properties. Only
+       the mutant proofs m74 and m84 run on its RTL.
      - Not started. The bound checkers carry the invariants in every
        simulation only.
    * - The larger jobs of ``dv/ks/top/extended.list`` (log N 13 to 15,
@@ -262,7 +263,7 @@ targets (``ks_utilization``, ``ks_setup_cycles``) and both syntheses meet
        (``dv/mutants/waivers.tsv``), not proved.
      - A proof needs invariants that tie the planner's counters to the
        loader and the issue stage of the conversion unit.
-   * - Both syntheses build the units in place (tools/README.rst). Built
+   * - Both syntheses build the units in place (Tools, Synthesis). Built
        apart, the units missed the clock by up to 83 ps.
      - The layout and the sign-off of the block will have to follow the
        same choice. The timing report before repair shows -621 ps on the
@@ -275,7 +276,7 @@ targets (``ks_utilization``, ``ks_setup_cycles``) and both syntheses meet
        its target.
    * - The write engine's rate is capped by its 8 outstanding bursts at
        about 128 / (B latency + 20) beats a cycle, 0.58 at 200 cycles of B
-       latency.
+       latency (``ks_dma_wr_perf_slow_b``, 0.5792).
      - The measured figures are defined with B responses 1 to 40 cycles
        after the last W beat.
    * - The bench checks of the setup unit's ring product counts and of its

@@ -13,8 +13,8 @@ area in memory. Jobs are submitted through 32-bit registers into an 8-entry
 job queue, and every accepted job produces exactly one entry in an 8-entry
 completion queue.
 
-Register offsets and field positions are repeated in the C header
-``sw/include/frs_ks_regs.h`` and in ``rtl/frs_ks_defs.vh``.
+Register offsets and field positions are repeated in the block's register
+header for software and in its RTL definitions.
 
 Parameters
 ----------
@@ -49,11 +49,236 @@ field position and no result.
 Ports
 -----
 
-The ports are those of the four-step NTT block (four-step NTT block
-interface specification, Ports): ``clk``, ``rst_n``, the AXI4-Lite slave
-``s_axil_*`` with a 12-bit address and 32-bit data, the AXI4 master
-``m_axi_*`` with 40-bit addresses, 256-bit data and 4-bit IDs, and ``irq``,
-with the same names, widths and meanings.
+The ports are the same as those of the four-step NTT block. The register
+port ``s_axil`` is an AXI4-Lite slave, and ``m_axi`` is an AXI4 master.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - clock, every port is synchronous to its rising edge
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``s_axil_awvalid``
+     - in
+     - 1
+     - register write address valid
+   * - ``s_axil_awready``
+     - out
+     - 1
+     - register write address ready
+   * - ``s_axil_awaddr``
+     - in
+     - 12
+     - register write address (byte offset)
+   * - ``s_axil_awprot``
+     - in
+     - 3
+     - ignored
+   * - ``s_axil_wvalid``
+     - in
+     - 1
+     - register write data valid
+   * - ``s_axil_wready``
+     - out
+     - 1
+     - register write data ready
+   * - ``s_axil_wdata``
+     - in
+     - 32
+     - register write data
+   * - ``s_axil_wstrb``
+     - in
+     - 4
+     - ignored, every write writes all 32 bits
+   * - ``s_axil_bvalid``
+     - out
+     - 1
+     - write response valid
+   * - ``s_axil_bready``
+     - in
+     - 1
+     - write response ready
+   * - ``s_axil_bresp``
+     - out
+     - 2
+     - OKAY, or SLVERR for a refused write
+   * - ``s_axil_arvalid``
+     - in
+     - 1
+     - register read address valid
+   * - ``s_axil_arready``
+     - out
+     - 1
+     - register read address ready
+   * - ``s_axil_araddr``
+     - in
+     - 12
+     - register read address (byte offset)
+   * - ``s_axil_arprot``
+     - in
+     - 3
+     - ignored
+   * - ``s_axil_rvalid``
+     - out
+     - 1
+     - read data valid
+   * - ``s_axil_rready``
+     - in
+     - 1
+     - read data ready
+   * - ``s_axil_rdata``
+     - out
+     - 32
+     - read data
+   * - ``s_axil_rresp``
+     - out
+     - 2
+     - always OKAY
+   * - ``m_axi_arvalid``
+     - out
+     - 1
+     - read address valid
+   * - ``m_axi_arready``
+     - in
+     - 1
+     - read address ready
+   * - ``m_axi_araddr``
+     - out
+     - 40
+     - read byte address
+   * - ``m_axi_arlen``
+     - out
+     - 8
+     - beats of the read burst minus one
+   * - ``m_axi_arsize``
+     - out
+     - 3
+     - always 5 (32 bytes)
+   * - ``m_axi_arburst``
+     - out
+     - 2
+     - always INCR
+   * - ``m_axi_arid``
+     - out
+     - 4
+     - always 0
+   * - ``m_axi_arcache``
+     - out
+     - 4
+     - always 0b0011
+   * - ``m_axi_arprot``
+     - out
+     - 3
+     - always 0
+   * - ``m_axi_rvalid``
+     - in
+     - 1
+     - read data valid
+   * - ``m_axi_rready``
+     - out
+     - 1
+     - read data ready
+   * - ``m_axi_rdata``
+     - in
+     - 256
+     - read data, four 64-bit words
+   * - ``m_axi_rresp``
+     - in
+     - 2
+     - read response
+   * - ``m_axi_rlast``
+     - in
+     - 1
+     - ignored, the block counts the beats of each burst
+   * - ``m_axi_rid``
+     - in
+     - 4
+     - ignored
+   * - ``m_axi_awvalid``
+     - out
+     - 1
+     - write address valid
+   * - ``m_axi_awready``
+     - in
+     - 1
+     - write address ready
+   * - ``m_axi_awaddr``
+     - out
+     - 40
+     - write byte address
+   * - ``m_axi_awlen``
+     - out
+     - 8
+     - beats of the write burst minus one
+   * - ``m_axi_awsize``
+     - out
+     - 3
+     - always 5 (32 bytes)
+   * - ``m_axi_awburst``
+     - out
+     - 2
+     - always INCR
+   * - ``m_axi_awid``
+     - out
+     - 4
+     - always 0
+   * - ``m_axi_awcache``
+     - out
+     - 4
+     - always 0b0011
+   * - ``m_axi_awprot``
+     - out
+     - 3
+     - always 0
+   * - ``m_axi_wvalid``
+     - out
+     - 1
+     - write data valid
+   * - ``m_axi_wready``
+     - in
+     - 1
+     - write data ready
+   * - ``m_axi_wdata``
+     - out
+     - 256
+     - write data, four 64-bit words
+   * - ``m_axi_wstrb``
+     - out
+     - 32
+     - always all ones
+   * - ``m_axi_wlast``
+     - out
+     - 1
+     - last beat of the write burst
+   * - ``m_axi_bvalid``
+     - in
+     - 1
+     - write response valid
+   * - ``m_axi_bready``
+     - out
+     - 1
+     - write response ready
+   * - ``m_axi_bresp``
+     - in
+     - 2
+     - write response
+   * - ``m_axi_bid``
+     - in
+     - 4
+     - ignored
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, active high
 
 Reset
 -----
@@ -482,33 +707,46 @@ A completion entry is written when a job ends, into a slot that is free at
 the start of that cycle. If the completion queue is full, the ended job
 waits with its entry, and no other job starts until the entry is written.
 
+Every entry holds the JOB_TAG of the job, its status (below) and its cycle
+count. The count runs from the cycle the job started to the cycle its entry
+is written, both counted, and saturates at 2^32 - 1. The detail fields
+depend on the status as shown below, and are 0 for OK, BAD_JOB and ABORTED.
+
 .. list-table::
    :header-rows: 1
 
    * - Field
-     - Meaning
-   * - tag
-     - JOB_TAG of the job
-   * - status
-     - outcome, below
+     - PARAM
+     - INPUT_RANGE
+     - BUS_ERROR
    * - limb
-     - PARAM: the parameter entry; INPUT_RANGE: the limb of the failing
-       word within its area (input limb i, key limb number, or scratch limb
-       number); 0 otherwise
+     - the parameter entry
+     - the limb of the failing word within its area (input limb i, key
+       limb number or scratch limb number)
+     - 0
    * - step
-     - INPUT_RANGE and BUS_ERROR: the step of the failing word or burst;
-       PARAM: 0; 0 otherwise
+     - 0
+     - the step of the failing word
+     - the step of the failing burst
    * - check
-     - PARAM: the check that failed; 0 otherwise
+     - the check that failed
+     - 0
+     - 0
    * - area
-     - INPUT_RANGE and BUS_ERROR: 0 parameter array, 1 input, 2 key,
-       3 scratch, 4 output; 0 otherwise
-   * - channel, response
-     - BUS_ERROR: 0 for a read response (R) or 1 for a write response (B),
-       and the response, 2 for SLVERR or 3 for DECERR; 0 otherwise
-   * - cycles
-     - clock cycles from the cycle the job started to the cycle its entry is
-       written, both counted, saturating at 2^32 - 1
+     - 0
+     - the area of the failing word
+     - the area of the failing burst
+   * - channel
+     - 0
+     - 0
+     - 0 for a read response (R), 1 for a write response (B)
+   * - response
+     - 0
+     - 0
+     - 2 for SLVERR, 3 for DECERR
+
+Areas are coded 0 for the parameter array, 1 for the input, 2 for the key,
+3 for the scratch area and 4 for the output.
 
 .. list-table::
    :header-rows: 1
@@ -591,10 +829,10 @@ never crosses a 4 KiB boundary, and writes carry full strobes. ``arid`` and
 read beats, and at most 8 write bursts, are outstanding, and
 ``m_axi_rready`` is high whenever a read burst is outstanding. A burst
 never crosses a 512-byte boundary, so the bursts of a limb are 16 beats
-each, and the parameter entries are read in bursts of 1 to 16 beats. The W beats of
-a burst are presented no earlier than the cycle its ``m_axi_awvalid`` rises,
-and W beats follow the order of the AW requests. Within a limb the beats are
-in address order.
+each, and the parameter entries are read in bursts of 1 to 16 beats. The W
+beats of a burst are presented no earlier than the cycle its
+``m_axi_awvalid`` rises, and W beats follow the order of the AW requests.
+Within a limb the beats are in address order.
 
 Interrupt
 ---------
@@ -613,10 +851,11 @@ Measured figures
      - Requirement
    * - butterfly utilization
      - PERF_LANE_BUSY over the cycles from the SUBMIT write to the
-       completion entry, for a job submitted to an idle block at N = 2^16, L = 24, K = 8, α = 8 on the default build,
-       with 200-cycle read latency, write responses 1 to 40 cycles after the
-       last W beat of their burst, and every ready and valid output of the
-       memory model low at random on a quarter of the cycles
+       completion entry, for a job submitted to an idle block at N = 2^16,
+       L = 24, K = 8, α = 8 on the default build, with 200-cycle read
+       latency, write responses 1 to 40 cycles after the last W beat of
+       their burst, and every ready and valid output of the memory model
+       low at random on a quarter of the cycles
      - at least 80%
    * - setup cycles
      - cycles from the start of a job to its first read of the input, at

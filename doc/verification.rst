@@ -23,16 +23,22 @@ Running the tests
    * - Target
      - What runs
    * - ``make test``
-     - the model cross-check and every test of the ``ci`` suite in
-       ``dv/unit/*/tests.list`` and ``dv/top/tests.list``
+     - the three model cross-checks and every test of the ``ci`` suite in
+       the unit and top-level lists of the three blocks
    * - ``make test-extra``
-     - the unit testbenches under the second simulator (Verilator)
+     - the extra suite: the Verilator runs of the unit testbenches that CI
+       leaves out, the key-switching engine's default and layout builds
+       under Verilator, and the longest unit runs under the simulator
    * - ``make test-long``
-     - the tests of ``dv/top/long.list``
+     - the long lists of the three blocks
+   * - ``make test-ks-extended``
+     - the larger key-switching jobs of ``dv/ks/top/extended.list``, outside
+       CI
    * - ``make mutants``
      - the planted faults of ``dv/mutants/mutants.tsv`` against their tests
    * - ``make mutant-proofs``
-     - the equivalence proofs of the surviving mutants m08 and m21
+     - the equivalence proofs of the surviving mutants m08, m21, m34, m42,
+       m74 and m84
    * - ``make garner-fault``
      - the planted Garner distance fault on a copy of the tree (see Mutants)
    * - ``make formal``
@@ -1309,7 +1315,8 @@ It drives the register port, serves ``m_axi`` from the Forsterite-CRT memory
 model and checks every completion entry, the whole output and, after a job
 that ends OK, every scratch limb (Y, E, W and Z) against a C reference
 model. The bound checkers of ``rtl/frs_ks_sva.f`` are compiled into every
-test. The files are in ``dv/ks`` and its README gives the details.
+test. The files are in ``dv/ks``, described in Key-switching engine
+verification.
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -1327,7 +1334,7 @@ small jobs with a Python computation whose conversions are exact integer
 (CRT) sums, the descriptor rules and parameter checks with Python's own
 statement of them, and it checks the meaning of the result: with a hybrid
 switching key for s' under s over Q and P, u0 + u1 s - d s' mod Q stays
-below its noise bound for five (L, KL, K, alpha), and fails it when one
+below its noise bound for five (L, KL, K, α), and fails it when one
 output word is changed.
 
 Top-level testbench
@@ -1348,7 +1355,7 @@ Tests
 ~~~~~
 
 ``dv/ks/top/tests.list`` runs the main path first (log N 10, L = 3, K = 2,
-alpha = 2), the shapes (L = 1, one digit, alpha = 1, K = 1 and K_MAX, KL
+α = 2), the shapes (L = 1, one digit, α = 1, K = 1 and K_MAX, KL
 above L, every log N of a range, residues q - 1, chained jobs), long random
 B latency, two tenants on limb 0 and a job after an abort, every descriptor
 rule and overlap, every parameter check, INPUT_RANGE in d, the key and each
@@ -1368,14 +1375,85 @@ outside CI.
      - Value
      - Requirement
      - Target and test
-   * - butterfly utilization, N = 2^16, L = 24, K = 8, alpha = 8
+   * - butterfly utilization, N = 2^16, L = 24, K = 8, α = 8
      - 88.2%, 11.89M cycles
      - at least 80%
      - ``make test-long``, ks_utilization
-   * - setup cycles, L = 24, K = 8, alpha 1 to 8
+   * - setup cycles, L = 24, K = 8, α 1 to 8
      - 12,763 at most
      - at most 50,000
      - ``make test-long``, ks_setup_cycles
+
+The meet tests of ``tests.list`` present a request in the cycle in which it
+meets another event on the same port or resource, for the cases whose
+outcome the interface specification decides. Most of them first run the job alone with
+a steady memory (24 cycles of read latency, 16 of B latency and no stalls)
+to find the cycle of the event, then present the request at each cycle of a
+window around it. Such a test fails unless one try is taken in the cycle of
+the event itself.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Rule checked
+   * - ks_small_meet_registers
+     - smallest
+     - A read waits while a write response is held and a write waits while
+       read data are held, the read returning the old value. A bad job
+       completes while the response of its SUBMIT is held, because the
+       descriptor enters the queue with the write.
+   * - ks_small_meet_abort_stray
+     - smallest
+     - An ABORT given while idle, one naming a job whose entry waits unread
+       and one naming an unused tag all have no effect.
+   * - ks_small_meet_submit_at_leave
+     - smallest
+     - A SUBMIT to a full job queue is refused in and before the cycle in
+       which a job leaves it, and taken after that cycle.
+   * - ks_small_meet_abort_at_leave
+     - smallest
+     - An ABORT of a queued job aborts it only when taken in or after the
+       cycle in which the job leaves the queue.
+   * - ks_small_meet_submit_at_entry
+     - smallest
+     - A SUBMIT taken in the cycle the running job writes its entry starts
+       the next job after that cycle, and PERF_CYCLES grows by the cycle
+       counts of both entries.
+   * - ks_small_meet_abort_at_entry
+     - smallest
+     - An ABORT of a good or a bad job taken in or after the cycle of its
+       completion entry leaves its status unchanged.
+   * - ks_layout_meet_abort_after_b
+     - layout
+     - An ABORT taken after the last B response and before the entry gives
+       ABORTED or the job's own status, with the output and scratch area
+       complete either way.
+   * - ks_small_meet_pop_at_entry
+     - smallest
+     - A CPL_POP is refused in and before the cycle in which an entry is
+       written into the empty completion queue, and removes the entry after
+       that cycle.
+   * - ks_small_meet_pop_full
+     - smallest
+     - A slot freed by CPL_POP in the cycle a job ends is not free for that
+       job's entry, which is written later, while a slot freed a cycle
+       earlier takes the entry at once.
+   * - ks_small_meet_pop_keeps_irq
+     - smallest
+     - A CPL_POP of the only entry in the cycle the next entry is written
+       leaves ``irq`` high.
+   * - ks_layout_meet_two_events
+     - layout
+     - An R beat that is both SLVERR and out of range, and an ABORT taken
+       0 or 4 cycles after a failing R beat, may each be reported either
+       way, and the entry carries the fields of the event it reports.
+   * - ks_layout_meet_later_error
+     - layout
+     - An error more than 8 cycles after the first one of a job (a DECERR
+       after a word out of range, or a word out of range after a SLVERR) is
+       not reported.
 
 Unit testbenches of the key-switching engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1383,24 +1461,26 @@ Unit testbenches of the key-switching engine
 Each unit has a bench of its own in ``dv/ks/unit``, with expected values from
 a C reference written from the definitions over DPI or from the bench's own
 model of the unit's protocol. ``xform`` checks both directions at every log N
-of each NUM_BF, scaled and unscaled inverses, round trips, loads from both
-sources and unloads to both destinations with random stalls, and stop in
-mid-transform, and measures the lane-busy fraction (``xf_measure``).
-``bconv`` covers every S from 1 to K_MAX, T up to L_MAX + K_MAX - 1, moduli
-just below 2^36 and small ones, extreme source values, the skip rule of the
-target limb ids and stop mid-tile. ``mac`` runs the step-2 hand-over with
-three accumulators, the step-4 order with the direct products between the
-combines, and stop. ``setup`` checks every limb record, matrix entry and
-table against the reference, every parameter check and its order, composite
-moduli, the tag rule of the tables and stop in each phase followed by a job
-started in the first allowed cycle, and measures the setup cycles
-(``ks_setup_measure``). ``dma`` runs both engines against an AXI4 slave model
-with long random latencies and error injection, and the two together so
-that the B counts drive the watermarks. ``seq`` checks the validation rules
-and the four command streams against its own reference of the streams, and
-``regs`` the register map, the refusals, the interrupt, the counters and
-reset, with an access held across the rise of reset. The Verilator runs of
-the unit benches are in ``make test-extra``.
+of each NUM_BF (log N 16 in ``make test-extra`` only, ``xf_n16_*``), scaled
+and unscaled inverses, round trips, loads from both sources and unloads to
+both destinations with random stalls, and stop in mid-transform, and measures
+the lane-busy fraction (``xf_measure``). ``bconv`` covers every S from 1 to
+K_MAX, T up to L_MAX + K_MAX - 1, moduli just below 2^36 and small ones,
+extreme source values, the skip rule of the target limb ids and stop mid-tile.
+``mac`` runs the step-2 hand-over with three accumulators, the step-4 order
+with the direct products between the combines, and stop. ``setup`` checks
+every limb record, matrix entry and table against the reference, every
+parameter check and its order, composite moduli, the tag rule of the tables
+and stop in each phase followed by a job started in the first allowed cycle,
+and measures the setup cycles (``ks_setup_measure``). ``dma`` runs both
+engines against an AXI4 slave model with long random latencies and error
+injection, and the two together so that the B counts drive the watermarks.
+``seq`` checks the validation rules and the four command streams against its
+own reference of the streams, and ``regs`` the register map, the refusals, the
+interrupt, the counters and reset, with an access held across the rise of
+reset. The Verilator runs of the sequencer and register benches, and of the
+conversion bench at the layout build, are in CI, and the other Verilator runs
+of the unit benches in ``make test-extra``.
 
 Required tests
 ~~~~~~~~~~~~~~
@@ -1424,7 +1504,7 @@ CI.
    * - Reference model: full-length transforms, conversions as 128-bit sums
        reduced at the end, ModDown as in the Arithmetic section, expected Y,
        E, W and Z, and a cross-check with galois and of the noise of
-       u0 + u1 s - d s' for several (L, K, alpha)
+       u0 + u1 s - d s' for several (L, K, α)
      - crosscheck.py
      - none (C model)
      - ``make test-model``
@@ -1436,13 +1516,13 @@ CI.
      - default, layout, smallest
      - tests.list
      - checked
-   * - 1, main path at log N 10, L 3, K 2, alpha 2
+   * - 1, main path at log N 10, L 3, K 2, α 2
      - ks_smoke, ks_layout_smoke, ks_small_smoke
      - default, layout, smallest
      - tests.list
-     - checked. The smallest build runs L 2, K 1, alpha 1, the largest shape
+     - checked. The smallest build runs L 2, K 1, α 1, the largest shape
        it takes.
-   * - 2, shapes: L = 1, alpha at or above L, alpha = 1, K = 1 and K_MAX,
+   * - 2, shapes: L = 1, α at or above L, α = 1, K = 1 and K_MAX,
        KL above L, log N 10 and LOG_N_MAX, residues q - 1 in d and the key,
        two chained key switches
      - ks_l1, ks_one_digit, ks_alpha1, ks_k_bounds, ks_kl_below,
@@ -1532,7 +1612,7 @@ CI.
      - checked
    * - 14, utilization of at least 80% over the budget job with the cycles
        of each step, and setup within 50,000 cycles at L 24, K 8 for every
-       alpha
+       α
      - ks_utilization, ks_setup_cycles
      - default
      - long.list
@@ -1621,8 +1701,65 @@ and m49 of the read engine by ``ntt_dma_rd_stop_idle``, which checks the
 cycle in which ``rd_idle`` rises under ``stop``.
 Every unit list of the block (``dv/ntt/unit/*/tests.list``) and the NTT
 top-level list passed unmutated on the same RTL.
-``dv/mutants/README.rst`` describes each survivor. No NTT row is waived,
-because the two waivers of the table are held by m05 and m09.
+``dv/mutants/README.rst`` describes each survivor. No NTT row is waived.
+
+Thirty more rows (m61 to m90) were drawn from the RTL of the key-switching
+engine, 15 of control logic and 15 of datapath. Like the rows above, they
+are deliberate test bugs and are applied only to copies of the tree. Each
+row runs against a test of its unit's bench in ``dv/ks/unit``. The table
+gives the last run of ``make mutants`` over these rows, and every unit of
+the block is in it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Rows
+     - Killed
+     - Survivors
+     - In ``make mutants``
+   * - ks_ctrl
+     - 1
+     - 1
+     - none
+     - yes
+   * - ks_seq
+     - 5
+     - 4
+     - m74, proved equivalent
+     - yes
+   * - ks_setup
+     - 8
+     - 7
+     - m84, proved equivalent
+     - yes
+   * - ks_dma
+     - 4
+     - 4
+     - none
+     - yes
+   * - ks_xform
+     - 4
+     - 4
+     - none
+     - yes
+   * - ks_mac
+     - 4
+     - 4
+     - none
+     - yes
+   * - ks_bconv
+     - 4
+     - 3
+     - m79, waived as equivalent
+     - yes
+
+m79 widens the idle condition of the conversion unit's planner, which the
+unit's idle output masks in every reachable state. It is waived with that
+argument in ``dv/mutants/waivers.tsv``, because a proof would need
+invariants that tie the planner's counters to the loader and the issue
+stage. The proofs of m74 and m84 and their assumptions are described in
+Mutant proofs, with those of the other blocks.
 
 ``make garner-fault`` (``dv/garner_fault/run.py``) plants one more fault by
 hand, on a copy of the tree: ``G_SPARE`` of ``frs_garner`` from 2 to 1,
@@ -1780,7 +1917,7 @@ killed, m74 and m84 proved, m79 waived), and the Garner distance fault was
 caught. No run limited to two
 cores was made with the key-switching engine. Half the CPU time, about 137
 minutes, is above both the aim of 100 minutes and CI's limit of 120 minutes
-(doc/known_issues.rst).
+(Known issues, Key-switching engine).
 
 The figures below are from before the key-switching engine.
 

@@ -84,9 +84,10 @@ where a target names them. With the key-switching engine, `.ci/run` took
 2,380 s on an idle 8-core machine, with 16,381 s of CPU time, and failed on a
 time-out of one mutant proof, which was then given a shorter depth and rerun
 on its own. It has not been run on two cores with the key-switching engine
-(doc/verification.rst, Run time). Each test runs under one simulator only. A top-level
-test that has a coverage twin of the same seed runs only in `make coverage`,
-under Verilator, and every testbench still runs under both simulators.
+(doc/verification.rst, Run time). Each test runs under one simulator only. A
+top-level test that has a coverage twin of the same seed runs only in
+`make coverage`, under Verilator, and every testbench still runs under both
+simulators.
 
 | Target | What it does |
 |---|---|
@@ -96,10 +97,10 @@ under Verilator, and every testbench still runs under both simulators.
 | `make elab` | synthesis reads the design and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | planted one-line faults run against their tests |
 | `make mutant-proofs` | equivalence proofs of the surviving mutants |
-| `make formal` | SymbiYosys proofs of the ordering, ownership, completion and progress properties of both blocks |
+| `make formal` | SymbiYosys proofs of the ordering, ownership, completion and progress properties of Forsterite-CRT and the four-step NTT block |
 | `make coverage` | line, branch and cover-point coverage of the coverage set under Verilator |
 | `make garner-fault` | the Garner issue distance shortened by one cycle on a copy of the tree, which the Garner checker must catch |
-| `make test-extra` | the unit testbenches under the second simulator |
+| `make test-extra` | the extra suite: the Verilator runs of the unit testbenches that CI leaves out, the key-switching engine's default and layout builds under Verilator, and the longest unit runs under the simulator |
 | `make synth` | synthesis of the default and the layout build for ASAP7 at the slow corner (`synth-full`, `synth-pnr`) |
 | `make pnr` | layout of the whole top of the layout build, its report, then `make signoff` |
 | `make signoff` | equivalence of the synthesized and routed netlists with the RTL, and the gate-level test and the reset test from X on the routed netlist |
@@ -107,8 +108,8 @@ under Verilator, and every testbench still runs under both simulators.
 | `make synth-ks` | synthesis of the key-switching engine at its default and layout builds (`synth-ks-full`, `synth-ks-layout`) |
 | `make test-ks-extended` | the larger jobs of the key-switching engine, dv/ks/top/extended.list |
 
-`make synth`, `make pnr` and `make signoff`, their NTT twins, `make synth-ks` and
-`make test-ks-extended` run outside CI. The shipped
+`make synth`, `make pnr` and `make signoff`, their NTT twins, `make synth-ks`
+and `make test-ks-extended` run outside CI. The shipped
 builds are the default (LOG_N_MAX 16, L_MAX 24, NUM_BF 8), the layout build
 (LOG_N_MAX 12, L_MAX 6), LOG_N_MAX 10 with L_MAX 2 and NUM_BF 2, and NUM_BF 4.
 The full size is synthesized and timed by `make synth`. The layout runs at
@@ -454,11 +455,13 @@ and `make elab` are the default (LOG_N_MAX 16, L_MAX 24, K_MAX 8, NUM_BF 8),
 the layout build (12, 6, 2, 4) and the smallest (10, 2, 1, 2). `make test`
 runs its model cross-check against galois, the unit benches of `dv/ks/unit`
 and the top-level tests of `dv/ks/top/tests.list`, `make test-long` runs the
-two measured figures of `dv/ks/top/long.list`, and `make test-ks-extended`
-runs the larger jobs of `dv/ks/top/extended.list` outside CI. The block is
-synthesized by `make synth-ks` (`synth-ks-full`, `synth-ks-layout`). It has
-no layout, equivalence, gate-level, coverage or formal runs yet, and its 30
-mutant rows run in `make mutants`.
+two measured figures and log N 16 of `dv/ks/top/long.list`, and
+`make test-ks-extended` runs the larger jobs of `dv/ks/top/extended.list`
+outside CI. The block is synthesized by `make synth-ks` (`synth-ks-full`,
+`synth-ks-layout`). It has no layout, equivalence, gate-level or coverage
+runs and no formal proof of its properties yet. Its 30 mutant rows run in
+`make mutants`, and the survivors m74 and m84 are proved equivalent in
+`make mutant-proofs`.
 
 Measured with 200-cycle read latency and every ready and valid output of the
 memory model low at random on a quarter of the cycles:
@@ -480,4 +483,4 @@ place (tools/README.rst):
 The latest path of both builds is in the accumulator unit, from its
 accumulator line register to a lane operand. Macros take most of the area of
 the default build (2,332 fakeregfile_128x64 and 12 fakeregfile_64x64). The
-block's gaps are in doc/known_issues.rst.
+block's gaps are listed in Known issues, Key-switching engine.
