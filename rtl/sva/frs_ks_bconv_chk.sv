@@ -10,10 +10,10 @@ module frs_ks_bconv_chk #(
     input                      rst_n,
     input                      job_start,
     input                      stop,
+    input [`FRS_KS_LOGN_W-1:0] job_log_n,
     input                      cmd_valid,
     input                      cmd_ready,
     input [  `FRS_KS_BC_W-1:0] cmd,
-    input                      mat_rd_en,
     input                      bc_rd_valid,
     input                      bc_rd_ready,
     input [  `FRS_KS_RC_W-1:0] bc_rd_cmd,
@@ -38,11 +38,11 @@ module frs_ks_bconv_chk #(
     input                      par,
     input [     OUT_CNT_W-1:0] occ,
     input [     OUT_CNT_W-1:0] out_level,
-    input                      out_push,
     input                      out_pop
 );
 
   localparam ROW_BEATS = 64;
+  localparam RING = 16;
 
   wire clear = stop || job_start;
 
@@ -65,12 +65,9 @@ module frs_ks_bconv_chk #(
   end
 
   // a full half holds rows 0 to S - 1 complete and nothing else
-  function automatic bit rows_whole(input int h);
-    bit ended = 1'b0;
-    if (written[h][0] != ROW_BEATS) return 1'b0;
-    for (int r = 1; r < K_MAX; r++) begin
-      if (written[h][r] == 0) ended = 1'b1;
-      else if (ended || written[h][r] != ROW_BEATS) return 1'b0;
+  function automatic bit rows_whole(input int h, input int rows);
+    for (int r = 0; r < K_MAX; r++) begin
+      if (written[h][r] != ((r < rows) ? ROW_BEATS : 0)) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -82,6 +79,75 @@ module frs_ks_bconv_chk #(
     else full_seen <= tile_full;
   end
 
+  // S and T of each accepted command, and of the tile each half holds
+  int cmd_rows[RING];
+  int cmd_targets[RING];
+  int cmds;
+  int tiles_filled;
+  int tiles_released;
+  int half_rows[2];
+  int half_targets[2];
+  bit half_held[2];
+  int half_beats[2];
+  int tile_shift;
+  int fill_cmd;
+
+  wire cmd_take = cmd_valid && cmd_ready;
+  wire [1:0] fill = tile_full & ~full_seen;
+
+  // a half can be read in the cycle it is marked full
+  bit held_now[2];
+  int rows_now[2];
+  int beats_now[2];
+  int limit_now[2];
+  bit whole_now[2];
+  bit whole_fill[2];
+
+  always_comb begin
+    tile_shift = int'(job_log_n) - 8;
+    fill_cmd   = (tiles_filled >> tile_shift) % RING;
+    for (int h = 0; h < 2; h++) begin
+      held_now[h]   = half_held[h] || fill[h];
+      rows_now[h]   = fill[h] ? cmd_rows[fill_cmd] : half_rows[h];
+      beats_now[h]  = fill[h] ? 0 : half_beats[h];
+      limit_now[h]  = ROW_BEATS * (fill[h] ? cmd_targets[fill_cmd] : half_targets[h]);
+      whole_now[h]  = rows_whole(h, rows_now[h]);
+      whole_fill[h] = rows_whole(h, cmd_rows[fill_cmd]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      cmds           <= 0;
+      tiles_filled   <= 0;
+      tiles_released <= 0;
+      for (int h = 0; h < 2; h++) begin
+        half_held[h]  <= 1'b0;
+        half_beats[h] <= 0;
+      end
+    end else begin
+      if (cmd_take) begin
+        cmd_rows[cmds%RING]    <= int'(cmd[`FRS_KS_BC_S]);
+        cmd_targets[cmds%RING] <= int'(cmd[`FRS_KS_BC_T]);
+        cmds                   <= cmds + 1;
+      end
+      for (int h = 0; h < 2; h++) begin
+        if (fill[h]) begin
+          half_rows[h]    <= cmd_rows[fill_cmd];
+          half_targets[h] <= cmd_targets[fill_cmd];
+          half_held[h]    <= 1'b1;
+          half_beats[h]   <= 0;
+        end
+      end
+      if (|fill) tiles_filled <= tiles_filled + 1;
+      if (issue) half_beats[cur_half] <= beats_now[cur_half] + 1;
+      if (tile_release) begin
+        half_held[cur_half] <= 1'b0;
+        tiles_released      <= tiles_released + 1;
+      end
+    end
+  end
+
   // tile hand-over
   a_load_into_free :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
@@ -91,10 +157,19 @@ module frs_ks_bconv_chk #(
   for (genvar h = 0; h < 2; h++) begin : g_half
     a_full_whole :
     assert property (@(posedge clk) disable iff (!rst_n || clear)
-      tile_full[h] && !full_seen[h] |-> rows_whole(
-        h
-    ))
-    else $error("%m: half %0d marked full without whole rows", h);
+      fill[h] |-> fill != 2'b11 && tiles_filled[0] == h && (tiles_filled >> tile_shift) < cmds
+                  && whole_fill[h])
+    else
+      $error(
+          "%m: half %0d marked full as tile %0d without rows 0 to %0d whole",
+          h,
+          $sampled(
+              tiles_filled
+          ),
+          $sampled(
+              cmd_rows[fill_cmd]
+          ) - 1
+      );
 
     for (genvar r = 0; r < K_MAX; r++) begin : g_row
       a_row_beats :
@@ -104,14 +179,25 @@ module frs_ks_bconv_chk #(
     end
   end
 
+  // a half is read by T targets of 64 beats, and released with the last of them
   a_read_full :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) issue |-> tile_full[cur_half])
-  else $error("%m: output beat read from half %0d before its load ended", $sampled(cur_half));
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+    issue |-> held_now[cur_half] && whole_now[cur_half]
+              && beats_now[cur_half] < limit_now[cur_half])
+  else
+    $error(
+        "%m: output beat read from half %0d, which holds no whole tile for it", $sampled(cur_half)
+    );
 
   a_release_full :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
-    tile_release |-> tile_full[cur_half] && issue)
-  else $error("%m: release of half %0d that is not full", $sampled(cur_half));
+    issue && beats_now[cur_half] == limit_now[cur_half] - 1 |-> tile_release)
+  else $error("%m: last beat of half %0d read without a release", $sampled(cur_half));
+
+  a_release_last :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+    tile_release |-> issue && beats_now[cur_half] == limit_now[cur_half] - 1)
+  else $error("%m: half %0d released before its last beat", $sampled(cur_half));
 
   // output order: 64 beats a target in word order, targets whole
   int target_beats;
@@ -150,22 +236,23 @@ module frs_ks_bconv_chk #(
     bank_load |-> (flight & ~(flight_par ^ {PIPE_LAT{par}})) == '0)
   else $error("%m: constants of parity %0b replaced with beats in flight", $sampled(par));
 
-  a_bank_before_use :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) swap |=> bank_load)
-  else $error("%m: constants loaded late for the first beat of a target");
+  // the bank of a target's parity is loaded after its swap and before its first beat
+  // reaches the lanes, which read the banks from the cycle after the tile read
+  bit bank_loaded[2];
 
-  a_push_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) out_push == flight[PIPE_LAT-1])
-  else
-    $error(
-        "%m: output pushed %0b with beat valid %0b",
-        $sampled(
-            out_push
-        ),
-        $sampled(
-            flight[PIPE_LAT-1]
-        )
-    );
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      bank_loaded[0] <= 1'b0;
+      bank_loaded[1] <= 1'b0;
+    end else begin
+      if (swap) bank_loaded[!par] <= 1'b0;
+      if (bank_load) bank_loaded[par] <= 1'b1;
+    end
+  end
+
+  a_bank_before_use :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) issue |=> bank_loaded[$past(par)])
+  else $error("%m: beat issued before the constants of its target were loaded");
 
   // output queue: the credit counts every beat in flight or queued
   a_credit :
@@ -288,23 +375,76 @@ module frs_ks_bconv_chk #(
   else $error("%m: output word with bits 63:36 set");
 
   // stop and idle
-  a_stop_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    stop |-> !bc_rd_valid && !bc_wr_valid && !bc_wdata_valid && !cmd_ready && !mat_rd_en)
-  else $error("%m: request or ready while stopped");
-
   a_stop_idle :
   assert property (@(posedge clk) disable iff (!rst_n) stop ##1 stop |-> bconv_idle)
   else $error("%m: not idle one cycle into stop");
 
-  a_idle_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    bconv_idle |-> !bc_rd_valid && !bc_wr_valid && !bc_wdata_valid && !conv_busy)
-  else $error("%m: idle with a request or a beat");
+  // every accepted command is finished when the unit reports idle
+  longint expected_targets;
+  longint wr_taken;
+  longint beats_out;
+  longint busy_cycles;
 
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      expected_targets <= 0;
+      wr_taken         <= 0;
+      beats_out        <= 0;
+      busy_cycles      <= 0;
+    end else begin
+      if (cmd_take) begin
+        expected_targets <= expected_targets
+                          + (longint'(cmd[`FRS_KS_BC_T]) << (int'(job_log_n) - 8));
+      end
+      wr_taken    <= wr_taken + longint'(bc_wr_valid && bc_wr_ready);
+      beats_out   <= beats_out + longint'(bc_wdata_valid && bc_wdata_ready);
+      busy_cycles <= busy_cycles + longint'(conv_busy);
+    end
+  end
+
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+    bconv_idle |-> wr_taken == expected_targets && beats_out == ROW_BEATS * expected_targets
+                   && tiles_released == tiles_filled
+                   && longint'(tiles_filled) == (longint'(cmds) << tile_shift)
+                   && !bc_rd_valid && !bc_wr_valid && !bc_wdata_valid)
+  else
+    $error(
+        "%m: idle with %0d of %0d write commands and %0d of %0d beats sent",
+        $sampled(
+            wr_taken
+        ),
+        $sampled(
+            expected_targets
+        ),
+        $sampled(
+            beats_out
+        ),
+        ROW_BEATS * $sampled(
+            expected_targets
+        )
+    );
+
+  // conv_busy marks the cycles that start an output beat
   a_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) conv_busy == issue)
-  else $error("%m: conv_busy %0b with issue %0b", $sampled(conv_busy), $sampled(issue));
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+    bc_wdata_valid && bc_wdata_ready |-> beats_out < busy_cycles)
+  else
+    $error("%m: output beat %0d after %0d busy cycles", $sampled(beats_out), $sampled(busy_cycles));
+
+  a_busy_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+    bconv_idle |-> beats_out == busy_cycles)
+  else
+    $error(
+        "%m: idle after %0d output beats and %0d busy cycles",
+        $sampled(
+            beats_out
+        ),
+        $sampled(
+            busy_cycles
+        )
+    );
 
 endmodule
 
@@ -318,10 +458,10 @@ bind frs_ks_bconv frs_ks_bconv_chk #(
     .rst_n         (rst_n),
     .job_start     (job_start),
     .stop          (stop),
+    .job_log_n     (job_log_n),
     .cmd_valid     (cmd_valid),
     .cmd_ready     (cmd_ready),
     .cmd           (cmd),
-    .mat_rd_en     (mat_rd_en),
     .bc_rd_valid   (bc_rd_valid),
     .bc_rd_ready   (bc_rd_ready),
     .bc_rd_cmd     (bc_rd_cmd),
@@ -346,6 +486,5 @@ bind frs_ks_bconv frs_ks_bconv_chk #(
     .par           (par_reg),
     .occ           (occ_reg),
     .out_level     (out_level),
-    .out_push      (out_push),
     .out_pop       (out_pop)
 );

@@ -199,9 +199,13 @@ module frs_ks_mac_chk #(
 
   a_free_twice :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
-    (load_free |-> !free_mask[load_free_id] && state[load_free_id] == ST_DONE)
-    and (comb_free |-> !free_mask[comb_free_id] && state[comb_free_id] == ST_DONE)
-    and (load_free && comb_free |-> load_free_id != comb_free_id))
+    load_free |-> !free_mask[load_free_id] && state[load_free_id] == ST_DONE
+      && !(comb_free && load_free_id == comb_free_id))
+  else $error("%m: accumulator freed while already on the free list");
+
+  a_comb_free_twice :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+    comb_free |-> !free_mask[comb_free_id] && state[comb_free_id] == ST_DONE)
   else $error("%m: accumulator freed while already on the free list");
 
   a_free_mirror :
@@ -223,9 +227,8 @@ module frs_ks_mac_chk #(
 
   a_fire_pair :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
-    raised_fire |-> tgt_a0 != tgt_a1 && (alloc_go || (state[tgt_a0] == ST_OPEN
-      && state[tgt_a1] == ST_OPEN && owner[tgt_a0] == target_count - 1
-      && owner[tgt_a1] == target_count - 1)))
+    raised_fire |-> tgt_a0 != tgt_a1 && state[tgt_a0] == ST_OPEN && state[tgt_a1] == ST_OPEN
+      && owner[tgt_a0] == target_count - 1 && owner[tgt_a1] == target_count - 1)
   else $error("%m: raised quad fired without an open pair");
 
   // loads and combines read complete accumulators only, each word once
@@ -241,7 +244,12 @@ module frs_ks_mac_chk #(
 
   a_free_read_all :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
-    (load_free |-> reads[load_free_id] == quads) and (comb_free |-> reads[comb_free_id] == quads))
+    load_free |-> reads[load_free_id] == quads)
+  else $error("%m: accumulator freed before every word was read");
+
+  a_comb_free_read_all :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+    comb_free |-> reads[comb_free_id] == quads)
   else $error("%m: accumulator freed before every word was read");
 
   a_comb_part :

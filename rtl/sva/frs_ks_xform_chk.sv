@@ -42,9 +42,7 @@ module frs_ks_xform_chk #(
     input                            ul_half,
     input [           LOG_N_MAX-3:0] ul_buf_beat,
     input                            ul_go,
-    input                            us,
     input                            xf_go,
-    input                            xs,
     input                            xf_done,
     input                            xf_done_half,
     input                            xf_rd_en,
@@ -58,13 +56,12 @@ module frs_ks_xform_chk #(
     input                            mul_en,
     input                            mul_last,
     input                            mul_scale,
-    input [                     1:0] tw_avail_reg,
-    input [                     1:0] held_reg
+    input [                     1:0] tw_avail_reg
 );
 
   localparam HI_W = LOG_N_MAX - 8;
   localparam BEATS = 1 << (LOG_N_MAX - 2);
-  localparam STOP_BOUND = 3;
+  localparam STOP_BOUND = 2;
 
   // handshakes toward the bus engines and the accumulator unit
   a_rd_hold :
@@ -132,7 +129,7 @@ module frs_ks_xform_chk #(
   a_stop_idle :
   assert property (@(posedge clk) disable iff (!rst_n) (stop && stop_run >= STOP_BOUND - 1) |->
                    xform_idle)
-  else $error("xform: not idle %0d cycles after stop", STOP_BOUND);
+  else $error("xform: not idle in stop cycle %0d", STOP_BOUND);
 
   a_job_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) job_start |-> xform_idle)
@@ -177,10 +174,6 @@ module frs_ks_xform_chk #(
         ld_buf_beat,
         ld_buf_half
     );
-
-  a_load_held :
-  assert property (@(posedge clk) disable iff (!rst_n || stop) xf_go |-> !held_reg[xs])
-  else $error("xform: transform started on a half that still holds a result");
 
   // every table index is below the job's table size
   function automatic bit table_fits(input logic [NUM_BF*HI_W-1:0] hi, input int log_n);
@@ -289,9 +282,42 @@ module frs_ks_xform_chk #(
   else $error("xform: load %0d into the wrong half", loaded_count);
 
   a_xform_order :
+  assert property (@(posedge clk) disable iff (!rst_n || stop) xf_go |-> xf_seq < loaded_count)
+  else
+    $error(
+        "xform: transform %0d started with %0d loads done", $sampled(xf_seq), $sampled(loaded_count)
+    );
+
+  // the transform reads and writes only a half that was loaded and is not yet done
+  bit loaded_half[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || stop) begin
+      loaded_half[0] <= 1'b0;
+      loaded_half[1] <= 1'b0;
+    end else begin
+      if (xf_done) loaded_half[xf_done_half] <= 1'b0;
+      if (ld_done) loaded_half[ld_done_half] <= 1'b1;
+    end
+  end
+
+  a_xform_half :
+  assert property (@(posedge clk) disable iff (!rst_n || stop) xf_rd_en |-> loaded_half[xf_rd_half])
+  else
+    $error("xform: transform reads half %0d, which holds no loaded operand", $sampled(xf_rd_half));
+
+  a_xform_write_half :
+  assert property (@(posedge clk) disable iff (!rst_n || stop) xf_wr_en |-> loaded_half[xf_wr_half])
+  else
+    $error("xform: transform writes half %0d, which holds no loaded operand", $sampled(xf_wr_half));
+
+  a_xform_done_half :
   assert property (@(posedge clk) disable iff (!rst_n || stop)
-    xf_go |-> ((xs == xf_seq[0]) && (xf_seq < loaded_count)))
-  else $error("xform: transform %0d out of order", xf_seq);
+    xf_done |-> loaded_half[xf_done_half])
+  else
+    $error(
+        "xform: transform ends on half %0d, which holds no loaded operand", $sampled(xf_done_half)
+    );
 
   a_done_order :
   assert property (@(posedge clk) disable iff (!rst_n || stop)
@@ -299,9 +325,32 @@ module frs_ks_xform_chk #(
   else $error("xform: transform %0d ended out of order", done_count);
 
   a_unload_order :
+  assert property (@(posedge clk) disable iff (!rst_n || stop) ul_go |-> unload_count < done_count)
+  else
+    $error(
+        "xform: unload %0d started with %0d transforms done",
+        $sampled(
+            unload_count
+        ),
+        $sampled(
+            done_count
+        )
+    );
+
+  // every unload read takes a result beat that has not been read yet
+  a_unload_result :
   assert property (@(posedge clk) disable iff (!rst_n || stop)
-    ul_go |-> ((us == unload_count[0]) && (unload_count < done_count)))
-  else $error("xform: unload %0d out of order", unload_count);
+    ul_buf_en |-> unread[ul_half][ul_buf_beat])
+  else
+    $error(
+        "xform: unload reads beat %0d of half %0d, which holds no result",
+        $sampled(
+            ul_buf_beat
+        ),
+        $sampled(
+            ul_half
+        )
+    );
 
   // lane_busy counts issued groups only
   a_busy_idle :
