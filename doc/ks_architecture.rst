@@ -205,17 +205,19 @@ The sequencer drives these to every unit:
      - ceil(L/α), valid from job_start
 
 Every unit reports ``*_idle``, high when it holds no command, no data and no
-operation of the current job. Idle falls no later than the cycle after a unit
-takes a command, which the four idle cycles below cover. The sequencer writes the completion entry of a job that ran to
-its end when every stream has issued its last command and every unit has
-been idle for four cycles, and that of a stopped job when every unit has
-been idle for four cycles with stop high.
+operation of the current job. A unit's idle output falls no later than the
+cycle after it takes a command, so four idle cycles cannot miss one. The
+sequencer writes the completion entry of a job that ran to its end when
+every stream has issued its last command and every unit has been idle for
+four cycles, and that of a stopped job when every unit has been idle for
+four cycles with stop high.
 
 Unit interfaces
 ---------------
 
 Ports are listed without clk and rst_n, which every unit has. Field layouts
-of the packed buses are in ``rtl/frs_ks_defs.vh``. A valid/ready pair moves
+of the packed buses are in the block's RTL definitions (``FRS_KS_*``). A
+valid/ready pair moves
 one item in each cycle where both are high. A valid stays high and its data
 stay stable until taken.
 
@@ -239,8 +241,9 @@ receive buffer. A command is split into INCR bursts of at most 16 beats that
 never cross 4 KiB. A burst is issued only when its client's buffer has room
 for all its beats (buffers of 16 beats for setup, 256 for the transform
 and conversion clients and 128 for each key and the direct client, so that
-every data client can keep its share of 200 cycles of latency in flight), at most 16 bursts and 256 beats are in flight, and
-``m_axi_rready`` is high whenever a burst is outstanding. A command with
+every data client can keep its share of 200 cycles of latency in flight), at
+most 16 bursts and 256 beats are in flight, and ``m_axi_rready`` is high
+whenever a burst is outstanding. A command with
 WM_EN waits at the head of its client's queue until ``b_count[client]`` of
 the write engine reaches WM_COUNT. The clients are served round robin among
 those with a burst that may issue. Every 64-bit word of a beat whose command
@@ -259,11 +262,12 @@ frs_ks_dma_wr
 ~~~~~~~~~~~~~
 
 Three clients (``FRS_KS_WRC_*``). Each has a command queue and a data buffer
-of at least two bursts. AW is issued only when every W beat of the burst is
-held, at most 8 bursts await B, and W beats follow AW order. Bursts never cross a 512-byte boundary, so a limb
-is always N/64 bursts of 16 beats, which the watermark counts rely on. The
-client of every AW is recorded in order and B responses are counted per client in
-``b_count_*``, cleared at job_start. Ports: the AXI4 write channels, the
+of at least one burst (16 beats). AW is issued only when every W beat of the
+burst is held, at most 8 bursts await B, and W beats follow AW order. Bursts
+never cross a 512-byte boundary, so a limb is always N/64 bursts of 16
+beats, which the watermark counts rely on. The client of every AW is
+recorded in order and B responses are counted per client in ``b_count_*``,
+cleared at job_start. Ports: the AXI4 write channels, the
 three client ports, the three counts, ``wr_err_valid``, ``wr_err_resp``,
 ``wr_err_area``, ``wr_err_step`` (of the burst whose B failed), ``job_start``,
 ``stop``, ``wr_idle``. On stop, bursts whose AW has not been issued are
@@ -465,9 +469,9 @@ frs_ks_seq
 The sequencer takes the queue head (``job_valid``, ``job_desc``,
 ``job_pop``), ABORT requests (``abort_valid``, ``abort_tag``), and writes
 completion entries (``cpl_valid``, ``cpl_ready``, ``cpl_entry``,
-``FRS_KS_CE_*``). It drives the job-level signals (job_start also starts the setup unit),
-``job_prm_addr``, the four streams, and observes every
-unit's idle, the setup result and the two engines' errors. It reports
+``FRS_KS_CE_*``). It drives the job-level signals (job_start also starts the
+setup unit), ``job_prm_addr``, the four streams, and observes every unit's
+idle, the setup result and the two engines' errors. It reports
 ``running`` and ``job_step`` (the step of the latest transform command
 issued, 0 in setup) for the performance counters and the testbench.
 
@@ -533,9 +537,6 @@ sizes.
 
 Units as built
 --------------
-
-This section describes each unit as it is built, with the choices its
-designers made where the sections above leave them open.
 
 Sequencer, registers and queues
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -900,8 +901,9 @@ because each position carries its own item.
 
 Items are issued in the order PSI, SPOW, DHAT, PHAT, PINV, MAT. MAT items
 wait until every SPOW result is in the store. At L = 24 and K = 8 the ring
-runs about 5,000 inverse products, 800 for PSI and SPOW, and between 2,100
-(α = 1) and 5,400 (α = 8) matrix products.
+runs 800 products for PSI and SPOW, which the setup bench counts for every
+job, about 5,000 inverse products, and between 2,100 (α = 1) and 5,400
+(α = 8) matrix products. No test prints the inverse and matrix counts.
 
 Tables
 ^^^^^^
@@ -916,8 +918,10 @@ product a cycle from a file of the last 16 results. The LO run (b = psi R)
 goes to x = 512 and its last product is the base of the HI run. The build
 writes 512 + 2N/512 entries, sets the tag, and pulses tw_built a cycle after
 the last write. A build takes 599 cycles at logN 10 and 887 at logN 16, from
-taking the command to tw_built. Tags are cleared at job_start and on stop,
-and the sequence number also changes at every job_start.
+taking the command to tw_built. No test prints the build time, and the setup
+bench uses the 887 cycles in its hang bound for tables. Tags are cleared at
+job_start and on stop, and the sequence number also changes at every
+job_start.
 
 Check order
 ^^^^^^^^^^^
@@ -981,6 +985,7 @@ low on a quarter of the cycles:
 
 Fetch takes about 225 of these cycles, prep 1,248 and the ring the rest. The
 per-entry checks are decided about 670 cycles into the ring.
+``ks_setup_measure`` prints only the totals, and no test measures this split.
 
 Bus engines
 ~~~~~~~~~~~
@@ -992,11 +997,12 @@ Each of the six read clients has a port (``frs_ks_dma_rd_port``) with a
 two-entry command queue, a splitter and a receive buffer in frs_ram_1r1w of
 ``BUF_SETUP``, ``BUF_XFORM``, ``BUF_KEY0``, ``BUF_KEY1``, ``BUF_DIRECT`` and
 ``BUF_BCONV`` beats (16, 256, 128, 128, 128 and 256 by default, each a power
-of two of at least 16). The splitter cuts the command at its head into bursts
-that end at the next 16-beat (512-byte) boundary or at the end of the command,
-so no burst crosses 4 KiB and a limb on a 2 KiB boundary is N/64 bursts of 16
-beats. A new command is loaded in the cycle the last burst of the previous one
-issues.
+of two of at least 16). ``frs_ks_top`` keeps the defaults of both engines, and
+neither engine checks its buffer sizes at elaboration. The splitter cuts the
+command at its head into bursts that end at the next 16-beat (512-byte)
+boundary or at the end of the command, so no burst crosses 4 KiB and a limb on
+a 2 KiB boundary is N/64 bursts of 16 beats. A new command is loaded in the
+cycle the last burst of the previous one issues.
 
 A port offers its next burst when its client's buffer has room for every beat
 and, for a command with WM_EN, when the selected B count of the write engine
@@ -1134,8 +1140,11 @@ taps:
 The constants of a transform (q, -q^-1, SCALE, direction, half and the
 last-stage twiddle) are held in two register sets chosen by a bit of the group
 record, so the next transform starts while the previous one still drains. Each
-lane takes the constants through nets marked keep, so synthesis gives every
-lane its own registers.
+constant leaves the transform control from one register, which drives all
+NUM_BF lanes. The nets marked keep in the lane only keep a name and add no
+register. In the synthesized netlist of the default build every bit of a
+constant is one flip-flop, followed by one inverter that drives the logic of
+all eight lanes.
 
 The scale is folded into the last stage of an inverse, where all butterflies
 share the twiddle psi^(3N/2). That stage reads no table. Its difference is
@@ -1349,8 +1358,8 @@ cycles after it fires. The buffer holds 32 quads in two ``frs_fifo`` banks
 of 16, written and read in turn, because one array of that size would pass
 the 4,096-bit limit of a flop array. COMBINE therefore runs at one quad a
 cycle while the write engine keeps up. Without stalls the unit sustains 0.98
-lane quads a cycle over two Q targets with three contributions each (unit
-testbench, test perf).
+lane quads a cycle over two Q targets with three contributions each
+(``ks_mac_perf_default``, ``make test``).
 
 Stop and idle
 ^^^^^^^^^^^^^
@@ -1449,10 +1458,10 @@ Datapath
 ^^^^^^^^
 
 An output beat starts in the cycle its words are read (conv_busy) and is
-pushed into the output queue 23 cycles later. Every datapath add that carries across
-more than about 20 bits is either kept in carry-save form or split in two
-halves over two stages, because synthesis of the whole block maps long adds
-as ripple chains.
+pushed into the output queue 23 cycles later. Every datapath add that
+carries across more than about 20 bits is either kept in carry-save form or
+split in two halves over two stages, because synthesis of the whole block
+maps long adds as ripple chains.
 
 .. list-table::
    :header-rows: 1

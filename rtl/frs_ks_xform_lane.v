@@ -43,8 +43,7 @@ module frs_ks_xform_lane #(
   localparam LO_DEPTH = 2 << LO_BITS;
   localparam HI_DEPTH = 2 << HI_W;
 
-  // Each lane keeps its own registers of the transform constants, because one joined register
-  // would drive the multipliers and adders of every lane.
+  // transform constants, from one register set of the control for every lane
   (* keep *)wire [RES_W-1:0] lane_tw_q = tw_q;
   (* keep *)wire [RES_W-1:0] lane_tw_qinv = tw_qinv;
   (* keep *)wire [RES_W-1:0] lane_pre_q = pre_q;
