@@ -279,7 +279,7 @@ module tb_ks_dma_pair;
   int beats_in[RD_CLIENTS];
   int early = 0;
   longint cycle = 0;
-  longint watchdog = 2000000;
+  longint watchdog = 500000;
 
   // writer w fills limbs at its base; reader READER[w] reads them back behind the watermark
   int reader[WR_CLIENTS] = '{1, 5, 4};
@@ -457,10 +457,11 @@ module tb_ks_dma_pair;
       forever begin
         pending = !rd_idle || !wr_idle || !u_mem.quiet();
         for (int c = 0; c < RD_CLIENTS; c++) pending |= due_q[c].size() > 0;
-        if (!pending || waited > 200000) break;
+        if (!pending || waited > 30000) break;
         @(negedge clk);
         waited++;
       end
+      $display("drain %0d cycles", waited);
     end
     for (int c = 0; c < RD_CLIENTS; c++) begin
       if (due_q[c].size() > 0)

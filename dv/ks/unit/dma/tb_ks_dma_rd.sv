@@ -247,7 +247,9 @@ module tb_ks_dma_rd;
   int jobs_with_error = 0;
   int stops_busy = 0;
   longint cycle = 0;
-  longint watchdog = 2000000;
+  longint watchdog = 500000;
+  int longest_drain = 0;
+  int longest_stop = 0;
 
   // traffic settings
   int bad_percent = 0;
@@ -542,10 +544,11 @@ module tb_ks_dma_rd;
     forever begin
       pending = !rd_idle || !u_mem.quiet();
       for (int c = 0; c < CLIENTS; c++) pending |= exp_q[c].size() > 0;
-      if (!pending || waited > 200000) break;
+      if (!pending || waited > 30000) break;
       @(negedge clk);
       waited++;
     end
+    if (waited > longest_drain) longest_drain = waited;
     repeat (8) @(negedge clk);
     for (int c = 0; c < CLIENTS; c++) begin
       if (exp_q[c].size() > 0)
@@ -565,10 +568,11 @@ module tb_ks_dma_rd;
     running = 1'b0;
     for (int c = 0; c < CLIENTS; c++) exp_q[c].delete();
     repeat (2) @(negedge clk);
-    while (!rd_idle && waited < 100000) begin
+    while (!rd_idle && waited < 4000) begin
       @(negedge clk);
       waited++;
     end
+    if (waited > longest_stop) longest_stop = waited;
     checks++;
     if (!rd_idle) fail("engine not idle under stop");
     if (!u_mem.quiet()) fail("bursts outstanding with the engine idle");
@@ -766,6 +770,7 @@ module tb_ks_dma_rd;
     int assert_fails;
     assert_fails = u_dut.u_ks_dma_rd_chk.fails + u_axi_chk.fails;
     if (splits < min_splits) fail($sformatf("only %0d commands split at 4 KiB", splits));
+    $display("longest drain %0d cycles, longest stop %0d cycles", longest_drain, longest_stop);
     $display(
         "%s: %0d checks, %0d commands split at 4 KiB, beats per client %0d %0d %0d %0d %0d %0d, %0d cycles",
         test_name, checks, splits, beats_in[0], beats_in[1], beats_in[2], beats_in[3], beats_in[4],

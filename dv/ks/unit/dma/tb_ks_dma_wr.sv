@@ -216,7 +216,9 @@ module tb_ks_dma_wr;
   int words_dropped = 0;
   int last_b_client = -1;
   longint cycle = 0;
-  longint watchdog = 2000000;
+  longint watchdog = 500000;
+  int longest_drain = 0;
+  int longest_stop = 0;
 
   int gap_percent = 30;
   int max_beats = 200;
@@ -477,10 +479,11 @@ module tb_ks_dma_wr;
 
   task automatic drain();
     int waited = 0;
-    while ((!wr_idle || !u_mem.quiet()) && waited < 200000) begin
+    while ((!wr_idle || !u_mem.quiet()) && waited < 30000) begin
       @(negedge clk);
       waited++;
     end
+    if (waited > longest_drain) longest_drain = waited;
     repeat (8) @(negedge clk);
     if (!wr_idle) fail("engine not idle after the drain");
     if (b_order.size() > 0) fail($sformatf("%0d bursts never answered", b_order.size()));
@@ -497,10 +500,11 @@ module tb_ks_dma_wr;
     stopping = 1'b1;
     running = 1'b0;
     repeat (2) @(negedge clk);
-    while (!wr_idle && waited < 100000) begin
+    while (!wr_idle && waited < 4000) begin
       @(negedge clk);
       waited++;
     end
+    if (waited > longest_stop) longest_stop = waited;
     checks++;
     if (!wr_idle) fail("engine not idle under stop");
     if (!u_mem.quiet()) fail("bursts outstanding with the engine idle");
@@ -650,6 +654,7 @@ module tb_ks_dma_wr;
     int assert_fails;
     assert_fails = u_dut.u_ks_dma_wr_chk.fails + u_axi_chk.fails;
     if (splits < min_splits) fail($sformatf("only %0d commands split at 4 KiB", splits));
+    $display("longest drain %0d cycles, longest stop %0d cycles", longest_drain, longest_stop);
     $display(
         "%s: %0d checks, %0d commands split at 4 KiB, bursts per client %0d %0d %0d, %0d changes of client between B responses, %0d cycles",
         test_name, checks, splits, aw_per_client[0], aw_per_client[1], aw_per_client[2],

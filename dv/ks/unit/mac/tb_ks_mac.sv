@@ -12,7 +12,8 @@ module tb_ks_mac;
   localparam WC_W = `FRS_KS_WC_W;
   localparam LR_W = `FRS_KS_LR_W;
   localparam CLIENTS = 3;
-  localparam longint WATCHDOG = 40000000;
+  localparam longint WATCHDOG = 1000000;
+  localparam int QUIET_MIN = 500;
   localparam longint unsigned IN_BASE = 64'h10_0000_0000;
   localparam longint unsigned KEY_BASE = 64'h40_0000_0000;
   localparam longint unsigned OUT_BASE = 64'hC0_0000_0000;
@@ -523,12 +524,33 @@ module tb_ks_mac;
     mem.delete();
   endtask
 
+  // last cycle with a transfer at any port
+  longint last_move = 0;
+  longint longest_quiet = 0;
+  int quiet_cycles = -1;
+
+  always @(posedge clk) begin
+    if ((cmd_valid && cmd_ready) || (ul_valid && ul_ready) || (acc_valid && acc_ready)
+        || (out_wr_valid && out_wr_ready) || (out_wdata_valid && out_wdata_ready)
+        || |(rd_valid & rd_ready) || |(rdata_valid & rdata_ready))
+      last_move <= cycle;
+  end
+
   // drives until the expected traffic is gone, then checks the hand-over
   // order and that the unit stays idle
   task automatic finish_job(input string name, input longint limit);
     longint start = cycle;
+    longint quiet = 0;
+    int bound = (quiet_cycles >= 0) ? quiet_cycles : 2 * rd_lat_max + QUIET_MIN;
     while (traffic_left() || !mac_idle) begin
       @(negedge clk);
+      quiet = cycle - ((last_move > start) ? last_move : start);
+      if (quiet > longest_quiet) longest_quiet = quiet;
+      if (bound != 0 && quiet > bound) begin
+        fail($sformatf("%s: nothing moved at the ports for %0d cycles", name, bound));
+        $display("TEST FAILED");
+        $finish;
+      end
       if (cycle - start > limit) begin
         fail($sformatf(
              "%s: not finished after %0d cycles, cmd %0d ul %0d acc %0d wr %0d beats %0d",
@@ -870,6 +892,7 @@ module tb_ks_mac;
     int jobs;
     if (!$value$plusargs("test=%s", test)) test = "basic";
     if (!$value$plusargs("jobs=%d", jobs)) jobs = 4;
+    void'($value$plusargs("quiet_cycles=%d", quiet_cycles));
     for (int c = 0; c < CLIENTS; c++) begin
       last_time[c]   = 0;
       rdata_taken[c] = 1'b0;
@@ -972,6 +995,7 @@ module tb_ks_mac;
              test, LOG_N_MAX, words_checked, beats_checked, cmds_checked, handover_waits);
     $display("firing rule checked in %0d cycles, %0d of them three cycles after a combine",
              fire_checks, after_comb_checks);
+    $display("%0d cycles, longest quiet stretch %0d cycles", cycle, longest_quiet);
     if (errors == 0 && words_checked > 0 && cmds_checked > 0) begin
       $display("TEST PASSED");
     end else begin

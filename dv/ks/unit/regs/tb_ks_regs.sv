@@ -613,6 +613,7 @@ module tb_ks_regs;
     s_axil_rready = 1'b0;
 
     repeat (5) @(negedge clk);
+    $display("%0d cycles", run_cycles);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
@@ -621,8 +622,13 @@ module tb_ks_regs;
     $finish;
   end
 
+  int run_cycles = 0;
+
   initial begin
-    repeat (200000) @(posedge clk);
+    while (run_cycles < 10000) begin
+      @(posedge clk);
+      run_cycles++;
+    end
     $display("TEST FAILED: watchdog");
     $finish;
   end

@@ -7,7 +7,8 @@ module tb_ks_seq;
   parameter K_MAX = 8;
 
   localparam longint TOP = 64'd1 << 40;
-  localparam int WATCHDOG = 2000000;
+  localparam int WATCHDOG = 400000;
+  localparam int JOB_GAP_BOUND = 6000;
 
   // faults a job is built with
   localparam int F_NONE = 0;
@@ -924,6 +925,8 @@ module tb_ks_seq;
   int hits[FAULTS];
   int status_hits[8];
   int event_hits[EVENTS];
+  int run_cycles = 0;
+  int longest_gap = 0;
 
   initial begin
     void'($value$plusargs("seed=%d", seed));
@@ -954,8 +957,22 @@ module tb_ks_seq;
     @(negedge clk);
     rst_n <= 1'b1;
 
-    while (jobs_done < njobs) @(posedge clk);
+    while (jobs_done < njobs) begin
+      automatic int seen = jobs_done;
+      automatic int gap = 0;
+      while ((jobs_done == seen) && (gap <= JOB_GAP_BOUND)) begin
+        @(posedge clk);
+        gap++;
+      end
+      if (gap > longest_gap) longest_gap = gap;
+      if (jobs_done == seen) begin
+        $display("TEST FAILED: no job completed in %0d cycles, after %0d jobs", JOB_GAP_BOUND,
+                 jobs_done);
+        $finish;
+      end
+    end
     repeat (10) @(posedge clk);
+    $display("%0d cycles, at most %0d cycles between job completions", run_cycles, longest_gap);
     for (int f = 0; f < FAULTS; f++) $display("fault %0d: %0d jobs", f, hits[f]);
     for (int e = 0; e < EVENTS; e++) $display("event %0d: %0d jobs", e, event_hits[e]);
     for (int st = 0; st < 6; st++) $display("status %0d: %0d jobs", st, status_hits[st]);
@@ -969,7 +986,10 @@ module tb_ks_seq;
   end
 
   initial begin
-    repeat (WATCHDOG) @(posedge clk);
+    while (run_cycles < WATCHDOG) begin
+      @(posedge clk);
+      run_cycles++;
+    end
     $display("TEST FAILED: watchdog after %0d jobs", jobs_done);
     $finish;
   end

@@ -9,9 +9,16 @@ module tb_ks_setup;
   localparam int RW = 36;
   localparam int LID_P = 24;
   localparam int LO_SIZE = 512;
-  localparam longint WATCHDOG = 40000000;
-  localparam int JOB_TIMEOUT = 3000000;
   localparam int SETUP_LIMIT = 50000;
+  localparam int STOP_IDLE = 13;
+  localparam int TABLE_CYCLES = 887;
+
+  // hang bounds, each twice the figure it is derived from
+  localparam int RESULT_BOUND = 2 * SETUP_LIMIT;
+  localparam int STOP_BOUND = 2 * STOP_IDLE;
+
+  // about four times the longest passing run
+  localparam int WATCHDOG = 2000000;
 
   // faults of the reference model
   localparam int F_Q_BIG = 1;
@@ -174,14 +181,23 @@ module tb_ks_setup;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  task automatic fail_msg(input string text);
+  function automatic void fail_msg(input string text);
     errors++;
     $display("ERROR at cycle %0d: %s", cycle, text);
     if (errors > 30) begin
       $display("TEST FAILED: too many errors");
       $finish;
     end
-  endtask
+  endfunction
+
+  // a wait past its bound ends the run, because every later job would wait out the same bound
+  function automatic bit overdue(input longint since, input int bound, input string what);
+    if (cycle - since <= bound) return 1'b0;
+    fail_msg($sformatf("%s after %0d cycles", what, bound));
+    $display("TEST FAILED: %0d errors", errors);
+    $finish;
+    return 1'b1;
+  endfunction
 
   // job as the bench sees it
   int j_logn = 10;
@@ -212,6 +228,8 @@ module tb_ks_setup;
 
   beat_t beat_queue[$];
   int cmd_count = 0;
+  int beats_asked = 0;
+  int beats_taken = 0;
   bit beat_read[int];
 
   function automatic logic [`FRS_KS_AXI_DW-1:0] make_beat(input longint unsigned addr);
@@ -236,6 +254,7 @@ module tb_ks_setup;
         addr  = 64'(prm_rd_cmd[`FRS_KS_RC_ADDR]);
         beats = int'(prm_rd_cmd[`FRS_KS_RC_BEATS]);
         cmd_count++;
+        beats_asked += beats;
         if ((prm_rd_cmd[`FRS_KS_RC_Q] != '0) || (prm_rd_cmd[`FRS_KS_RC_AREA] != `FRS_KS_AREA_PARAM)
             || (prm_rd_cmd[`FRS_KS_RC_STEP] != `FRS_KS_STEP_SETUP) || prm_rd_cmd[`FRS_KS_RC_WM_EN]
             || (addr[4:0] != 5'd0) || (beats == 0) || (addr < j_prm)) begin
@@ -251,6 +270,7 @@ module tb_ks_setup;
       end
       if (prm_rdata_valid && prm_rdata_ready) begin
         void'(beat_queue.pop_front());
+        beats_taken++;
         prm_rdata_valid <= 1'b0;
       end
       if ((!prm_rdata_valid || prm_rdata_ready) && (beat_queue.size() != 0)
@@ -465,6 +485,8 @@ module tb_ks_setup;
     accepted.delete();
     tb_pos = 0;
     cmd_count = 0;
+    beats_asked = 0;
+    beats_taken = 0;
     beat_read.delete();
     rebuilt_count = 0;
     skipped_count = 0;
@@ -482,7 +504,7 @@ module tb_ks_setup;
     job_start <= 1'b0;
   endtask
 
-  // ring products of the power items, counted as their results return
+  // ring products of the power items, read inside the unit because no port shows them
   int psi_products;
   int spow_products;
 
@@ -586,10 +608,7 @@ module tb_ks_setup;
     expect_fail = sref_expect(expect_entry, expect_check);
     while (!setup_done && !setup_fail) begin
       @(posedge clk);
-      if (cycle - waited > JOB_TIMEOUT) begin
-        fail_msg("no setup result");
-        return;
-      end
+      if (overdue(waited, RESULT_BOUND, "no setup result")) return;
     end
     $display("setup result after %0d cycles: %s (logN %0d L %0d KL %0d K %0d alpha %0d)",
              cycle - start_cycle, setup_done ? "done" : "fail", j_logn, j_l, j_kl, j_k, j_alpha);
@@ -645,15 +664,25 @@ module tb_ks_setup;
 
   // the stream ends, every table is freed, and the unit goes idle
   task automatic drain_job();
-    longint waited = cycle;
+    longint moved = cycle;
+    int taken = tb_pos;
+    int built = built_count;
+    int freed = freed_count;
     while ((tb_pos < lids.size()) || (built_count < accepted.size()) || (release_at.size() != 0)
            || !setup_idle) begin
       @(posedge clk);
-      if (cycle - waited > JOB_TIMEOUT) begin
-        fail_msg(
-            $sformatf(
-            "stream stuck: %0d of %0d commands taken, %0d built", tb_pos, lids.size(), built_count
-            ));
+      if ((tb_pos != taken) || (built_count != built) || (freed_count != freed)) begin
+        moved = cycle;
+        taken = tb_pos;
+        built = built_count;
+        freed = freed_count;
+      end else if (cycle - moved > stream_bound()) begin
+        void'(overdue(moved, stream_bound(), $sformatf(
+                      "stream stuck at %0d of %0d commands taken, %0d built",
+                      tb_pos,
+                      lids.size(),
+                      built_count
+                      )));
         break;
       end
     end
@@ -671,10 +700,7 @@ module tb_ks_setup;
     waited = cycle;
     while (!setup_idle) begin
       @(posedge clk);
-      if (cycle - waited > 1000) begin
-        fail_msg("setup does not go idle under stop");
-        break;
-      end
+      if (overdue(waited, STOP_BOUND, "setup not idle under stop")) break;
     end
     stream_on = 1'b0;
     stop <= 1'b0;
@@ -752,6 +778,41 @@ module tb_ks_setup;
     run_job(8, 1'b0);
   endtask
 
+  // a table waits at most one hold for its buffer, then builds
+  function automatic int stream_bound();
+    return 2 * (TABLE_CYCLES + hold_max);
+  endfunction
+
+  // the item phases show at no port, so a stop in them is placed by the unit's own phase
+  function automatic bit item_phase(input int phase);
+    case (phase)
+      3: return dut.u_items.phase_reg == 3'd1;
+      4: return (dut.u_items.phase_reg >= 3'd3) && (dut.u_items.phase_reg <= 3'd5);
+      default: return dut.u_items.phase_reg >= 3'd6;
+    endcase
+  endfunction
+
+  // stop placement: first beat, last beat, item phases, first table write, tables built
+  task automatic wait_phase(input int phase, input longint since);
+    bit reached = 1'b0;
+    while (!reached) begin
+      case (phase)
+        1: reached = (beats_taken != 0);
+        2: reached = (cmd_count == 2) && (beats_taken == beats_asked);
+        3, 4, 5: reached = item_phase(phase);
+        6: reached = tw_wr_en && (built_count == 0);
+        7: reached = (built_count >= 1);
+        default: reached = (built_count >= 3);
+      endcase
+      if (reached) break;
+      if (cycle - since > RESULT_BOUND) begin
+        void'(overdue(since, RESULT_BOUND, $sformatf("stop phase %0d not reached", phase)));
+        break;
+      end
+      @(posedge clk);
+    end
+  endtask
+
   // stop at a point of the job, then a checked job from the first cycle allowed
   task automatic stop_job(input int phase);
     longint waited;
@@ -766,18 +827,16 @@ module tb_ks_setup;
     @(posedge clk);
     case (phase)
       0: wait_cycles($urandom_range(0, 2));
-      1: while (dut.u_fetch.got_reg == 0) @(posedge clk);
-      2: while (dut.state_reg != 3'd2) @(posedge clk);
-      3: while (dut.u_items.phase_reg != 3'd1) @(posedge clk);
-      4: while ((dut.u_items.phase_reg < 3'd3) || (dut.u_items.phase_reg > 3'd5)) @(posedge clk);
-      5: while (dut.u_items.phase_reg < 3'd6) @(posedge clk);
-      6: while ((dut.u_table.state_reg != 2'd2) || (built_count != 0)) @(posedge clk);
-      // limb 0's table just built, so its buffer holds a valid tag
-      7: while (built_count < 1) @(posedge clk);
-      default: begin
-        while (!setup_done) @(posedge clk);
-        while (built_count < 3) @(posedge clk);
+      // prep starts two cycles after the last beat
+      2: begin
+        wait_phase(phase, waited);
+        wait_cycles(2);
       end
+      8: begin
+        while (!setup_done && !overdue(waited, RESULT_BOUND, "no setup result")) @(posedge clk);
+        wait_phase(phase, waited);
+      end
+      default: wait_phase(phase, waited);
     endcase
     if (phase != 7) wait_cycles($urandom_range(0, 20));
     $display("stop in phase %0d, %0d cycles after the start", phase, cycle - waited);
@@ -786,10 +845,7 @@ module tb_ks_setup;
     waited = cycle;
     while (!setup_idle) begin
       @(posedge clk);
-      if (cycle - waited > 1000) begin
-        fail_msg("setup does not go idle under stop");
-        break;
-      end
+      if (overdue(waited, STOP_BOUND, "setup not idle under stop")) break;
     end
     stream_on = 1'b0;
     // another tenant's job, whose first table is also limb 0, in the first cycle allowed
@@ -925,6 +981,7 @@ module tb_ks_setup;
     endcase
 
     wait_cycles(10);
+    $display("%0d cycles", cycle);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -1,5 +1,9 @@
 +incdir+rtl
 rtl/frs_ram_1r1w.v
+rtl/frs_ram_macro.v
+syn/models/fakeregfile_128x64.v
+syn/models/fakeregfile_64x64.v
+syn/models/fakeregfile_32x46.v
 rtl/frs_fifo.v
 rtl/frs_mul36.v
 rtl/frs_mont_mul.v

@@ -172,7 +172,8 @@ module tb_ks_xform;
   int stop_len = 20;
   int measure = 0;
   int min_busy_pm = 0;
-  int max_cycles = 20000000;
+  int max_cycles = 4000000;
+  int quiet_cycles = 0;
 
   int cycles = 0;
   int errors = 0;
@@ -729,9 +730,25 @@ module tb_ks_xform;
     end
   end
 
+  // last cycle with a transfer or a butterfly at any port
+  int last_move = 0;
+  int longest_quiet = 0;
+
+  always @(posedge clk) begin
+    if (lane_busy || (cmd_valid && cmd_ready) || (rd_valid && rd_ready)
+        || (rdata_valid && rdata_ready) || (wr_valid && wr_ready) || (wdata_valid && wdata_ready)
+        || (acc_valid && acc_ready) || (ul_valid && ul_ready) || tw_wr_en || tw_built || tw_freed)
+      last_move <= cycles;
+  end
+
+  function automatic int quiet_bound();
+    return 2 * rd_latency + 500;
+  endfunction
+
   task automatic run_job(input int job, input int log_n, input int count);
     int first = n_cmds;
     int start_cycle;
+    int quiet;
     longint ideal = 0;
     bit all_done;
 
@@ -765,7 +782,10 @@ module tb_ks_xform;
       for (int c = first; c < n_cmds; c++) begin
         if (c_got[c] < (1 << (c_log_n[c] - 2))) all_done = 1'b0;
       end
+      quiet = cycles - ((last_move > start_cycle) ? last_move : start_cycle);
+      if (quiet > longest_quiet) longest_quiet = quiet;
       if (all_done || job_stopped || cycles - start_cycle > max_cycles) break;
+      if ((quiet_cycles > 0) && (quiet > quiet_cycles)) break;
       @(posedge clk);
     end
 
@@ -777,6 +797,8 @@ module tb_ks_xform;
       return;
     end
     if (!all_done) begin
+      if ((quiet_cycles > 0) && (quiet > quiet_cycles))
+        fail($sformatf("job %0d: nothing moved at the ports for %0d cycles", job, quiet_cycles));
       for (int c = first; c < n_cmds; c++) begin
         if (c_got[c] < (1 << (c_log_n[c] - 2)))
           fail($sformatf(
@@ -845,6 +867,8 @@ module tb_ks_xform;
     void'($value$plusargs("measure=%d", measure));
     void'($value$plusargs("min_busy_pm=%d", min_busy_pm));
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    quiet_cycles = quiet_bound();
+    void'($value$plusargs("quiet_cycles=%d", quiet_cycles));
     if (log_n_max > LOG_N_MAX) log_n_max = LOG_N_MAX;
     process::self().srandom(seed);
     $display("tb_ks_xform: LOG_N_MAX %0d NUM_BF %0d, log N %0d to %0d, seed %0d", LOG_N_MAX,
@@ -877,7 +901,8 @@ module tb_ks_xform;
         fail($sformatf("lane-busy fraction below %0d per mille", min_busy_pm));
     end
     if (checked_words == 0) fail("no result was checked");
-    $display("%0d words checked in %0d cycles", checked_words, cycles);
+    $display("%0d words checked in %0d cycles, longest quiet stretch %0d cycles", checked_words,
+             cycles, longest_quiet);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
