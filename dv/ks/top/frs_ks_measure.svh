@@ -1,7 +1,15 @@
-    // Butterfly utilization: PERF_LANE_BUSY over the cycles from the SUBMIT
-    // write to the completion entry, for one job on an idle block with 200
-    // cycles of read latency and every ready and valid of the memory low on a
-    // quarter of the cycles. The default is the budget job.
+    // The memory model offers a beat in the cycle after its due cycle, so both
+    // latencies are set one below the figures' own (200 cycles from AR to the
+    // first R beat, B 1 to 40 cycles after the last W beat of its burst).
+    function void mem_measure();
+      mem_slow();
+      mem.rd_latency = 199;
+      mem_long_b(0, 39);
+      $display("MEASURE memory: R 200 cycles after AR, B 1 to 40 cycles after the last W beat, every ready and valid low on %0d%% of the cycles",
+               mem.r_gap_pct);
+    endfunction
+
+    // butterfly utilization of one job on an idle block, the budget job by default
     task test_utilization();
       int log_n = plusarg_int("log_n", 16);
       int l = plusarg_int("l", 24);
@@ -18,7 +26,8 @@
       longint unsigned span;
       real utilization;
       string steps = "";
-      mem_slow();
+      longint unsigned lane_want;
+      mem_measure();
       use_snapshots = 0;
       job = fit_job(log_n, l, l, k, alpha);
       tb_check(job.log_n == log_n && job.l == l && job.k == k && job.alpha == alpha,
@@ -52,21 +61,23 @@
       $display("MEASURE cycles per sequencer step%s (step of the latest transform command)", steps);
       $display("MEASURE traffic: %0d R beats, %0d W beats, %0d conversion beats, %0d cycles in the completion entry",
                rd_beats, wr_beats, bconv, job.cpl_cycles);
+      lane_want = lane_busy_cycles(job);
+      tb_check(64'(busy_after - busy_before) == lane_want,
+               $sformatf("PERF_LANE_BUSY rose by %0d, expected %0d for %0d transforms",
+                         busy_after - busy_before, lane_want, transforms(job)));
       tb_check(utilization >= real'(target),
                $sformatf("butterfly utilization %.1f%% below %0d%%", utilization, target));
       free(job);
     endtask
 
-    // Setup cycles: from the start of a job to its first read of the input, at
-    // L = 24 and K = 8 for every alpha, under the same memory conditions. The
-    // job is aborted once that read is seen, so its key is never read.
+    // setup cycles at L = 24 and K = 8 for every alpha, each job aborted at its first input read
     task test_setup_cycles();
       int log_n = min_int(plusarg_int("log_n", log_n_max), log_n_max);
       int l = min_int(plusarg_int("l", 24), l_max);
       int k = min_int(plusarg_int("k", 8), k_max);
       int limit = plusarg_int("limit", 50000);
       longint unsigned worst = 0;
-      mem_slow();
+      mem_measure();
       use_snapshots = 0;
       reg_write(frs_ks_r_irq_enable(), 1);
       for (int alpha = 1; alpha <= k; alpha++) begin

@@ -585,8 +585,17 @@ package frs_ks_tests_pkg;
 
     // INPUT_RANGE: one word out of range in d, in the key, or in scratch
     task range_job(string what, int area, int limb, int word, longint unsigned value,
-                   int l = 3, int kl = 3, int k = 2, int alpha = 1);
+                   int l = 3, int kl = 3, int k = 2, int alpha = 1, int entry = -1);
       frs_ks_job job = fit_job(10, l, kl, k, alpha);
+      // A value of 0 stands for the modulus of parameter entry `entry`, which a
+      // word of d or the key may leave out to mean its own limb.
+      tb_check(value != 0 || entry >= 0 || area != AREA_SCRATCH,
+               $sformatf("%s: a scratch word at its modulus needs the entry", what));
+      if (value == 0) begin
+        if (entry < 0)
+          entry = area == AREA_INPUT ? limb : limb % (job.kl + job.k);
+        value = frs_mem_rd64(job.prm_addr + 16 * longint'(entry));
+      end
       if (area == AREA_SCRATCH) begin
         frs_ks_m_job_set(job.model, job.log_n, job.l, job.kl, job.k, job.alpha, job.tag,
                          job.in_addr, job.key_addr, job.prm_addr, job.scr_addr, job.out_addr);
@@ -594,10 +603,6 @@ package frs_ks_tests_pkg;
         run_model(job);
         mon.arm_corrupt(job.limb_addr(AREA_SCRATCH, limb) + 8 * longint'(word), value);
       end else begin
-        // a value of 0 stands for the modulus of the word's own limb
-        if (value == 0)
-          value = frs_mem_rd64(job.prm_addr + 16 * longint'(area == AREA_INPUT ? limb :
-                                                            limb % (job.kl + job.k)));
         frs_mem_wr64(job.limb_addr(area, limb) + 8 * longint'(word), value);
         predict(job);
       end
@@ -625,6 +630,9 @@ package frs_ks_tests_pkg;
       int kl = l;
       int n = 1024;
       longint unsigned big = 64'd1 << 36;
+      longint unsigned values[2] = '{0, big - 1};
+      int q_small;
+      int p_small;
       range_job("d_0 word of q_0", AREA_INPUT, 0, 5, 0, l, kl, k, alpha);
       range_job("last d word with bit 36", AREA_INPUT, l - 1, n - 1, big | 1, l, kl, k, alpha);
       range_job("d word with bit 63", AREA_INPUT, 0, n / 2, 64'd1 << 63, l, kl, k, alpha);
@@ -651,6 +659,35 @@ package frs_ks_tests_pkg;
                 kl, k, alpha);
       range_job("Z_(1,L-1)", AREA_SCRATCH, frs_ks_m_scr_limb(l, k, alpha, SCR_Z, 1, l - 1),
                 n - 1, big, l, kl, k, alpha);
+
+      // below 2^36, at the modulus of the word's own limb and at 2^36 - 1
+      // Q_MIXED puts the small primes at the odd entries. The targets are taken
+      // there, so a compare against another limb's modulus would let the word by.
+      q_small = l > 1 ? 1 : 0;
+      p_small = (kl % 2 == 1 || k == 1) ? 0 : 1;
+      foreach (values[v]) begin
+        string label = v == 0 ? "at its modulus" : "at 2^36 - 1";
+        range_job($sformatf("key limb of p_%0d, part 0, last digit, %s", p_small, label),
+                  AREA_KEY, 2 * (dnum - 1) * (kl + k) + kl + p_small, n / 2 + 1, values[v], l,
+                  kl, k, alpha);
+        range_job($sformatf("key limb of q_%0d, part 1, digit 0, %s", q_small, label), AREA_KEY,
+                  (kl + k) + q_small, 17, values[v], l, kl, k, alpha);
+        range_job($sformatf("Y_%0d %s", q_small, label), AREA_SCRATCH,
+                  frs_ks_m_scr_limb(l, k, alpha, SCR_Y, q_small, q_small), n - 2, values[v], l,
+                  kl, k, alpha, q_small);
+        range_job($sformatf("E_(%0d,p_%0d) %s", dnum - 1, p_small, label), AREA_SCRATCH,
+                  frs_ks_m_scr_limb(l, k, alpha, SCR_EP, dnum - 1, p_small), 31, values[v], l, kl,
+                  k, alpha, kl + p_small);
+        range_job($sformatf("E_(0,q_%0d) %s", q_small, label), AREA_SCRATCH,
+                  frs_ks_m_scr_limb(l, k, alpha, SCR_EQ, 0, q_small), n / 4, values[v], l, kl, k,
+                  alpha, q_small);
+        range_job($sformatf("W_(0,%0d) %s", p_small, label), AREA_SCRATCH,
+                  frs_ks_m_scr_limb(l, k, alpha, SCR_W, 0, p_small), 1, values[v], l, kl, k,
+                  alpha, kl + p_small);
+        range_job($sformatf("Z_(1,%0d) %s", q_small, label), AREA_SCRATCH,
+                  frs_ks_m_scr_limb(l, k, alpha, SCR_Z, 1, q_small), n - 5, values[v], l, kl, k,
+                  alpha, q_small);
+      end
     endtask
 
     // a scratch word changed in range between its write and its read-back is
@@ -1044,23 +1081,31 @@ package frs_ks_tests_pkg;
       free(job);
     endtask
 
+    // transforms of a job: INTT of every d_i, NTT of every E limb, INTT of
+    // every acc_(c,p_k) and NTT of every z_(c,i)
+    function longint unsigned transforms(frs_ks_job job);
+      return longint'(job.l) + longint'(job.dnum() * (job.l + job.k) - job.l) +
+             longint'(2 * job.k) + longint'(2 * job.l);
+    endfunction
+
+    function longint unsigned lane_busy_cycles(frs_ks_job job);
+      return transforms(job) * job.n() * longint'(job.log_n) / (2 * longint'(num_bf));
+    endfunction
+
     // the counters against what the monitor saw, from reset
     task test_perf();
       frs_ks_job jobs[$];
       longint unsigned cycles = 0;
-      longint unsigned butterflies = 0;
+      longint unsigned lane_cycles = 0;
       longint unsigned beats = 0;
       int unsigned value;
-      int unsigned lane_busy;
       for (int i = 0; i < 3; i++) begin
         frs_ks_job job = i == 0 ? fit_job(10, 3, 3, 2, 2) : i == 1 ? fit_job(10, 2, 2, 1, 1) :
                          fit_job(10, 1, 1, 1, 1);
         jobs.push_back(job);
         run_job(job);
         cycles += job.cpl_cycles;
-        // transforms: L + K (dnum + 2) + L (dnum + 1)
-        butterflies += longint'(job.l + job.k * (job.dnum() + 2) + job.l * (job.dnum() + 1)) *
-                       job.n() * longint'(job.log_n) / 2;
+        lane_cycles += lane_busy_cycles(job);
         beats += longint'(job.dnum() * (job.l + job.k) - job.l + 2 * job.l) * job.n() / 4;
       end
       repeat (200) @(posedge tb.clk);
@@ -1069,12 +1114,8 @@ package frs_ks_tests_pkg;
       reg_expect(frs_ks_r_perf_wr_beats(), 32'(mon.total_w), "PERF_WR_BEATS against the W beats");
       reg_expect(frs_ks_r_perf_bconv_busy(), 32'(beats),
                  "PERF_BCONV_BUSY against the conversion output beats");
-      reg_read(frs_ks_r_perf_lane_busy(), lane_busy);
-      tb_check(64'(lane_busy) >= butterflies / longint'(num_bf) && 64'(lane_busy) < cycles,
-               $sformatf("PERF_LANE_BUSY %0d, at least %0d butterfly cycles and below %0d cycles",
-                         lane_busy, butterflies / longint'(num_bf), cycles));
-      $display("PERF_LANE_BUSY %0d for %0d butterflies on %0d lanes", lane_busy, butterflies,
-               num_bf);
+      reg_expect(frs_ks_r_perf_lane_busy(), 32'(lane_cycles),
+                 "PERF_LANE_BUSY against N log N / (2 NUM_BF) for every transform");
       // counters stand still while idle
       repeat (500) @(posedge tb.clk);
       reg_expect(frs_ks_r_perf_cycles(), 32'(cycles), "PERF_CYCLES while idle");
