@@ -11,7 +11,8 @@ module tb_ks_bconv;
   localparam MAT_DEPTH = 1024;
   localparam T_MAX = L_MAX + K_MAX - 1;
   localparam longint unsigned MASK36 = (64'd1 << 36) - 1;
-  localparam longint WATCHDOG = 20000000;
+  localparam longint WATCHDOG = 4000000;
+  localparam int QUIET_MIN = 500;
 
   import "DPI-C" function longint unsigned frs_ks_bconv_ref_qinv40(input longint unsigned t);
   import "DPI-C" function longint unsigned frs_ks_bconv_ref_stored(
@@ -597,13 +598,35 @@ module tb_ks_bconv;
     phase_beats = 0;
   endtask
 
+  // last cycle with a transfer or a conversion beat at the ports
+  longint last_move = 0;
+  longint longest_quiet = 0;
+  int quiet_cycles = -1;
+
+  always @(posedge clk) begin
+    if (conv_busy || (cmd_valid && cmd_ready) || (bc_rd_valid && bc_rd_ready)
+        || (bc_rdata_valid && bc_rdata_ready) || (bc_wr_valid && bc_wr_ready)
+        || (bc_wdata_valid && bc_wdata_ready))
+      last_move <= cycle;
+  end
+
   // wait for every expected transfer and for idle
   task automatic drain(input string what);
     longint start = cycle;
+    longint quiet = 0;
+    int bound = (quiet_cycles >= 0) ? quiet_cycles : 2 * rd_latency_max + QUIET_MIN;
     while ((wr_beat_index < wr_list.size() || wr_cmd_index < wr_list.size()
             || rd_cmd_index < rd_list.size() || rd_active.size() != 0 || !bconv_idle)
-           && cycle - start < 4000000)
+           && cycle - start < 4000000 && (bound == 0 || quiet <= bound)) begin
       @(negedge clk);
+      quiet = cycle - ((last_move > start) ? last_move : start);
+      if (quiet > longest_quiet) longest_quiet = quiet;
+    end
+    if (bound != 0 && quiet > bound) begin
+      fail($sformatf("%s: nothing moved at the ports for %0d cycles", what, bound));
+      $display("TEST FAILED");
+      $finish;
+    end
     if (wr_beat_index < wr_list.size() || wr_cmd_index < wr_list.size())
       fail($sformatf(
            "%s: %0d of %0d write commands and %0d of %0d targets of output",
@@ -766,9 +789,13 @@ module tb_ks_bconv;
     rd_latency_max = 60;
   endtask
 
-  // stop in the middle of a tile, then checked commands
-  task automatic stop_round(input int wait_cycles, input int restart);
+  // stop after a number of cycles, or with after_beats set, that many beats
+  // past the first output beat so that it lands inside a tile, then checked
+  // commands
+  task automatic stop_round(input int wait_cycles, input int restart, input int after_beats = 0);
     conv_t list[$];
+    longint start;
+    longint stop_cycle;
     new_job(10, 4);
     set_stalls(20);
     for (int k = 0; k < 3; k++) begin
@@ -794,9 +821,18 @@ module tb_ks_bconv;
     fork
       foreach (list[k]) submit(list[k]);
       begin
-        repeat (wait_cycles) @(negedge clk);
+        start = cycle;
+        if (after_beats == 0) begin
+          repeat (wait_cycles) @(negedge clk);
+        end else begin
+          while (phase_beats < 1 + after_beats && cycle - start < 1000000) @(negedge clk);
+          if (phase_beats != 1 + after_beats)
+            fail($sformatf("stop meant for beat %0d of the first tile came at beat %0d",
+                           1 + after_beats, phase_beats));
+        end
         abort_submit = 1'b1;
         stop = 1'b1;
+        stop_cycle = cycle;
         @(negedge clk);
         cmd_valid = 1'b0;
         repeat ($urandom_range(20, 1)) @(negedge clk);
@@ -805,7 +841,8 @@ module tb_ks_bconv;
         stop = 1'b0;
       end
     join
-    $display("%0d: stopped after %0d cycles with %0d beats out", cycle, wait_cycles, phase_beats);
+    $display("%0d: stopped after %0d cycles with %0d beats out", cycle, stop_cycle - start,
+             phase_beats);
     abort_submit = 1'b0;
     clear_lists();
     busy_cycles = 0;
@@ -850,6 +887,7 @@ module tb_ks_bconv;
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
+    void'($value$plusargs("quiet_cycles=%d", quiet_cycles));
     set_limbs(0);
     for (int k = 0; k < MAT_DEPTH; k++) mat_mem[k] = 0;
     repeat (5) @(negedge clk);
@@ -867,9 +905,9 @@ module tb_ks_bconv;
     end
     if (test_name == "all" || test_name == "stop") begin
       stop_round(40, 1);
-      stop_round(300, 0);
-      stop_round($urandom_range(3000, 100), 1);
-      stop_round($urandom_range(6000, 1000), 0);
+      stop_round(0, 0, $urandom_range(63, 1));
+      stop_round(0, 1, $urandom_range(63, 1));
+      stop_round(0, 0, $urandom_range(63, 1));
     end
     if (test_name == "rate") rate(10);
     if (test_name == "rate_large") rate(LOG_N_MAX > 12 ? 12 : LOG_N_MAX);
@@ -878,6 +916,7 @@ module tb_ks_bconv;
     $display(
         "bconv bench %s, LOG_N_MAX %0d, K_MAX %0d: %0d read and %0d write commands, %0d words checked",
         test_name, LOG_N_MAX, K_MAX, rd_cmds_checked, wr_cmds_checked, words_checked);
+    $display("%0d cycles, longest quiet stretch %0d cycles", cycle, longest_quiet);
     if (errors == 0 && words_checked > 0 && rd_cmds_checked > 0 && wr_cmds_checked > 0) begin
       $display("TEST PASSED");
     end else begin
