@@ -1248,10 +1248,11 @@ transforms, and 12 more after each scaled inverse. The whole-stream figure of
 the second row is lower only because the first load and the last unload of
 N = 2^16 are long against eight transforms.
 
-In the block's budget job (N = 2^16, L = 24, K = 8, alpha = 8, 200 cycles of
-read latency, every memory ready and valid low on a quarter of the cycles) the
+In the block's budget job (N = 2^16, L = 24, K = 8, α = 8, 200 cycles of
+read latency, write responses 1 to 40 cycles after the last W beat, every
+memory ready and valid low on a quarter of the cycles) the
 top-level testbench counted 10,485,760 lane-busy cycles, exactly 160
-transforms, in 11,887,119 cycles from SUBMIT to the completion entry, which is
+transforms, in 11,886,063 cycles from SUBMIT to the completion entry, which is
 88.2% against the target of 80% (``ks_utilization``, ``make test-long``).
 At log N 12 and 13 a transform is shorter than the three limbs of reads that
 each Q-target transform of step 4 needs, so the read channel sets the pace

@@ -1376,7 +1376,7 @@ outside CI.
      - Requirement
      - Target and test
    * - butterfly utilization, N = 2^16, L = 24, K = 8, α = 8
-     - 88.2%, 11.89M cycles
+     - 88.2%, 11,886,063 cycles
      - at least 80%
      - ``make test-long``, ks_utilization
    * - setup cycles, L = 24, K = 8, α 1 to 8
@@ -1461,7 +1461,7 @@ Unit testbenches of the key-switching engine
 Each unit has a bench of its own in ``dv/ks/unit``, with expected values from
 a C reference written from the definitions over DPI or from the bench's own
 model of the unit's protocol. ``xform`` checks both directions at every log N
-of each NUM_BF (log N 16 in ``make test-extra`` only, ``xf_n16_*``), scaled
+of each NUM_BF, scaled
 and unscaled inverses, round trips, loads from both sources and unloads to
 both destinations with random stalls, and stop in mid-transform, and measures
 the lane-busy fraction (``xf_measure``). ``bconv`` covers every S from 1 to
@@ -1481,6 +1481,18 @@ interrupt, the counters and reset, with an access held across the rise of
 reset. The Verilator runs of the sequencer and register benches, and of the
 conversion bench at the layout build, are in CI, and the other Verilator runs
 of the unit benches in ``make test-extra``.
+
+Every wait of a unit bench has a bound in cycles, taken from a figure of the
+specification with a margin (twice the setup target for a setup result) or
+from the longest wait measured in passing runs with a margin of at least two,
+and the transform, conversion and accumulator benches also fail when none of
+the unit's ports moves for twice the memory latency plus 500 cycles. A hung
+unit therefore ends its run by the bench's own check, in seconds. The
+default-build runs of the transform and accumulator benches, like the
+default-build top-level tests, simulate the RAM arrays as the macros that
+synthesis maps them to (``FRS_MACROS``), which cut their simulation time by
+half or more with the same cycle counts. One default-build run of each
+(``xf_l16_bf8``, ``ks_mac_moduli_default``) keeps the flip-flop arrays.
 
 Required tests
 ~~~~~~~~~~~~~~
@@ -1571,10 +1583,11 @@ CI.
        ks_small_input_range
      - default, layout, smallest
      - tests.list
-     - weaker. Key and scratch words are made out of range only with bits
-       above bit 35 set. A word below 2^36 that is at or above the modulus
-       of its limb is tried in d alone, so a key or scratch word compared
-       with the wrong limb's modulus would pass.
+     - checked. Key limbs with a P and with a Q target and the scratch
+       data Y, E, W and Z are also tried at exactly their own limb's modulus
+       and at 2^36 - 1, with the job's moduli distinct. On the smallest
+       build p_0 is a large prime, so a compare against a wrong, larger
+       modulus is caught only at the other builds.
    * - 9, BUS_ERROR on R and on B in each step
      - ks_bus_error, ks_layout_bus_error, ks_small_bus_error
      - default, layout, smallest
@@ -1597,11 +1610,9 @@ CI.
        ks_small_queues
      - default, smallest
      - tests.list
-     - weaker. PERF_LANE_BUSY is only held between the butterfly count over
-       NUM_BF and the cycles of the jobs, although every transform adds
-       exactly N log N / (2 NUM_BF) busy cycles. A counter that also counted
-       stalled cycles of a transform would pass here and raise the
-       utilization figure of item 14.
+     - checked. PERF_LANE_BUSY must equal N log N / (2 NUM_BF) for each
+       transform that the job's steps give, in ks_perf and in
+       ks_utilization.
    * - 13, random streams of mixed shapes with failing, aborted and chained
        jobs queued behind good ones, and memory outside each job's output
        and scratch areas unchanged
@@ -1616,29 +1627,27 @@ CI.
      - ks_utilization, ks_setup_cycles
      - default
      - long.list
-     - weaker. Both run with every write response 100 cycles after the last
-       W beat of its burst, while the figures are defined with 1 to 40
-       cycles.
+     - checked, under the memory conditions that define the figures. The
+       write responses share one ID and return in order, so a response can
+       come more than 40 cycles after its last W beat when it waits behind
+       an earlier one.
    * - Transform unit: both directions at every log N of NUM_BF 2, 4 and 8,
        scale, round trip, both sources and destinations with stalls,
        changing commands, stop, lane-busy fraction
      - the xf runs of the unit's list
      - LOG_N_MAX 10, 12, 13 and 16
      - tests.list
-     - weaker. Log N 16 at NUM_BF 2, 4 and 8 (xf_n16_bf8, xf_n16_bf4,
-       xf_n16_bf2, xf_n16_measure) runs in ``make test-extra`` only, outside
-       CI. Log N changes only from one job to the next, with the unit idle in
-       between, as in the block.
+     - checked. Log N changes only from one job to the next, with the unit
+       idle in between, as in the block.
    * - Conversion unit: every S and T, moduli near 2^36 and small, source
        values q_s - 1 and 2^36 - 1, stalls on every port, stop in a tile
      - the ks_bconv runs of the unit's list
      - default, layout, smallest, K_MAX 1 at LOG_N_MAX 16, K_MAX 8 at
        LOG_N_MAX 10
      - tests.list
-     - weaker. The stop is raised after a set or random number of cycles,
-       and the bench does not check that it falls inside a tile. In
-       ks_bconv_stop_default the first stop, after 40 cycles, comes before
-       the first output beat.
+     - checked. One stop of each run comes 40 cycles after the command,
+       before the first output beat, and the others after the first output
+       beat and 1 to 63 more, which the bench checks.
 
 Mutants
 -------

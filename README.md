@@ -468,7 +468,7 @@ memory model low at random on a quarter of the cycles:
 
 | Figure | Measured | Target | Test (make target) |
 |---|---|---|---|
-| Butterfly utilization, N = 2^16, L = 24, K = 8, α = 8, default build | 88.2% (10,485,760 lane-busy cycles in 11.89M) | at least 80% | ks_utilization (`make test-long`) |
+| Butterfly utilization, N = 2^16, L = 24, K = 8, α = 8, default build | 88.2% (10,485,760 lane-busy cycles in 11,886,063) | at least 80% | ks_utilization (`make test-long`) |
 | Setup cycles, L = 24, K = 8, α = 1 to 8, worst | 12,763 (α = 8) | at most 50,000 | ks_setup_cycles (`make test-long`) |
 
 Synthesis for ASAP7 (RVT, slow corner) at 2.60 ns with the 80 ps setup
