@@ -463,8 +463,10 @@ runs and no formal proof of its properties yet. Its 30 mutant rows run in
 `make mutants`, and the survivors m74 and m84 are proved equivalent in
 `make mutant-proofs`.
 
-Measured with 200-cycle read latency and every ready and valid output of the
-memory model low at random on a quarter of the cycles:
+Measured as the interface specification defines the figures: read data 200
+cycles after the request, each write response 1 to 40 cycles after the last
+W beat of its burst, and every ready and valid output of the memory model low
+at random on a quarter of the cycles:
 
 | Figure | Measured | Target | Test (make target) |
 |---|---|---|---|
