@@ -103,8 +103,17 @@ module frs_ks_bconv_chk #(
   bit whole_now[2];
   bit whole_fill[2];
 
+  // log N of the commands taken, since job_log_n takes the next job's value
+  // during its validation, before job_start clears this model
+  int shift_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) shift_reg <= 0;
+    else if (cmd_take) shift_reg <= int'(job_log_n) - 8;
+  end
+
   always_comb begin
-    tile_shift = int'(job_log_n) - 8;
+    tile_shift = cmd_take ? int'(job_log_n) - 8 : shift_reg;
     fill_cmd   = (tiles_filled >> tile_shift) % RING;
     for (int h = 0; h < 2; h++) begin
       held_now[h]   = half_held[h] || fill[h];
