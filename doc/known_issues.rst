@@ -258,7 +258,8 @@ targets (``ks_utilization``, ``ks_setup_cycles``) and both syntheses meet
        (``ks_default_verilator``, ``ks_layout_verilator``) run outside CI,
        in ``make test-ks-extended`` and ``make test-extra``.
      - They take too long for CI's time on two cores. CI runs the smallest
-       build under Verilator and log N 16 under the simulator.
+       build under Verilator (``ks_small_verilator``: smoke, bad_jobs, irq)
+       and log N 16 under the simulator.
    * - Mutant m79 (``frs_ks_bconv_plan``) is waived with an argument
        (``dv/mutants/waivers.tsv``), not proved.
      - A proof needs invariants that tie the planner's counters to the
@@ -279,9 +280,52 @@ targets (``ks_utilization``, ``ks_setup_cycles``) and both syntheses meet
        latency (``ks_dma_wr_perf_slow_b``, 0.5792).
      - The measured figures are defined with B responses 1 to 40 cycles
        after the last W beat.
-   * - The bench checks of the setup unit's ring product counts and of its
-       stop phases read internal signals of the unit.
-     - A rework of the ring's internals must update the bench.
+   * - The setup bench reads two internal signals of the unit: the item
+       phase, to place a stop in phases 3 to 5, and the ring's step and kind,
+       to count the PSI and SPOW products of each job. The per-step cycle
+       report of ``ks_utilization`` reads the sequencer's step.
+     - No port event marks those phases or counts. A rework of the ring's
+       internals must update the bench. The step report checks nothing.
+   * - The memory model answers every write with one ID, so B responses
+       return in issue order. Under the measured figures' conditions a
+       response can come more than 40 cycles after its last W beat when it
+       waits behind an earlier one.
+     - AXI requires this order for one ID. The clients' responses still
+       interleave in varied order (``ks_b_latency``).
+   * - After a failed or aborted job with IRQ_ENABLE clear, the top-level
+       monitor takes the first access in the next job's areas as the start
+       of that job.
+     - A stray read of the stopped job into the next job's areas would be
+       counted as that job's traffic. A stray write still fails the check.
+   * - The top-level tests wait for each completion up to the test's cycle
+       limit (3M cycles by default, up to 60M in the long and extended
+       lists), not a limit of the job's size.
+     - A hang in a long test runs to that limit, which can take most of an
+       hour for the longest streams outside CI.
+   * - The 16-cycle bound on requests after an event and the 8-cycle take
+       bound are measured from the port events by the top-level monitor
+       only. The bound checkers measure from ``stop``, and the sequencer's
+       checker lets ``stop`` follow a failure one cycle late.
+     - Every top-level abort and error test reports the bound it measured
+       (1 to 2 cycles).
+   * - The meet tests find the cycle of a job's events in a first run with a
+       steady memory and present the second request over a window of five
+       or six cycles. An ABORT meeting a B error is not tested, only one
+       meeting an R error.
+     - Each fails unless the boundary cycles are hit, so a change of timing
+       fails loudly.
+   * - The conversion unit's checker assumes that tiles fill in command
+       order and that at most 16 commands are outstanding, and does not
+       check either.
+     - Both hold in the RTL as read. A change of the fetch order must
+       update the checker.
+   * - The buffer sizes of the bus engines are parameters that no
+       elaboration check holds to their minimum.
+     - ``frs_ks_top`` keeps the defaults.
+   * - INPUT_RANGE at a limb's own modulus in the key catches a compare
+       against a wrong, larger modulus only where the job holds a small
+       special prime, so not on the smallest build (K = 1).
+     - The layout and default builds run those cases.
    * - No test runs a job on a composite modulus that passes every
        parameter check (for example p_0 = 12289 · 40961 with K = 1).
      - The composite cases of the tests all fail the INVERSE check. The
