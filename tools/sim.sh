@@ -16,4 +16,13 @@ while [ $# -gt 0 ]; do
     *) args+=("$1"); shift ;;
   esac
 done
-exec poppy sim "${args[@]}"
+# a run stopped at the error limit prints no verdict of its bench, so one is
+# added here; a refused build stays without one
+status=$(mktemp)
+rc=0
+poppy sim --status "$status" --status-ended "${args[@]}" || rc=$?
+if [ "$rc" -ne 0 ] && sed -n 2p "$status" | grep -q '^errors'; then
+  echo "TEST FAILED: the simulator stopped at its error limit"
+fi
+rm -f "$status"
+exit "$rc"
