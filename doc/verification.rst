@@ -1903,6 +1903,29 @@ ran one after the other, at a load average between 6 and 14.
 
 Verilation itself took 34 to 44 s of each build.
 
+Simulation threads, compiler cache and RAM macros
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each simulator run uses one thread (Tools). With the pool filling every
+core, the simulator's own threads had more than doubled the CPU time of a
+run without shortening the pool. A run also ends at its 20th error, so that
+a faulted design whose assertion fires on every cycle ends by itself rather
+than at the runner's time-out.
+
+The Verilator runtime and the C models are compiled alike for every model,
+so ``dv/run_tests.py`` builds the models through a compiler cache when one is
+installed (``.ci/run`` installs ccache), kept beside the models. Only models
+built at the same time compile those objects more than once.
+
+The simulation time of the key-switching engine's default build was set by
+the RAM wrapper's flip-flop arrangement of its 2^16-word arrays, not by its
+logic: a job at log N 10 ran several times slower than at the layout
+build. Its default-build top-level tests and most default-build runs of the
+transform and accumulator benches therefore simulate the arrays as the
+macros that synthesis maps them to (``FRS_MACROS``), with the same cycle
+counts. The layout and smallest builds, and one default-build run of each of
+those two benches, keep the flip-flop arrays.
+
 Measured runs
 ~~~~~~~~~~~~~
 
