@@ -331,13 +331,14 @@ targets (``ks_utilization``, ``ks_setup_cycles``) and both syntheses meet
      - The composite cases of the tests all fail the INVERSE check. The
        N^-1 that such a job needs is the exact q - (q - 1)/N, checked
        against the reference for prime moduli only.
-   * - ``make ci`` took 39.7 minutes on the idle 8-core machine, against the
-       aim of 30, and was not run on two cores. Its 16,381 s of CPU time
-       suggest about 137 minutes there, above the 100 minutes required and
-       CI's limit of 120.
-     - The simulator runs each test on about three threads, and the block's
-       default-build top-level tests take 60 to 340 s each. Running each
-       simulation on one thread, and moving more of the default-build tests
-       to the layout build, are the next steps.
+   * - The run of ``.ci/run`` on two cores (5,543 s, 92.4 minutes, against
+       the limit of 100) was made on a tree a few commits before the final
+       one, with the other six cores busy, and its ``make mutants`` failed on
+       runs without a verdict, which a later commit of the simulator front
+       end fixed. The final tree ran on eight idle cores only (1,675 s).
+     - The later commits add about 80 s of CPU time and remove more. The
+       margin on two cores is under 8 minutes, and the Verilator model
+       builds of the coverage runs (about 2,300 s of CPU time there) are the
+       largest single item left.
    * - ``frs_ks_top.v`` is 689 lines, almost all port maps.
      - It holds no logic beyond the reset gating of the memory handshakes.

@@ -1929,27 +1929,70 @@ those two benches, keep the flip-flop arrays.
 Measured runs
 ~~~~~~~~~~~~~
 
-With the key-switching engine, ``.ci/run`` was run once from a clean clone
-with an empty HOME on the otherwise idle 8-core machine. It took 2,380 s
-(39.7 minutes, against the aim of 30), ``make ci`` 2,351 s, and the phases
-used 16,381 s of CPU time (test-model 86 s, test-sims 13,855 s, coverage
-1,676 s, lint 238 s, elab 8 s, formal 285 s, mutant-proofs 233 s). Every
-simulation passed (6,442, 338 and 1,088 model cross-checks, 434 unit,
-top-level and long tests, and the coverage runs), and so did lint, elab and
-the 26 formal proofs. The run failed in ``make mutant-proofs``: the control
-task ``logic`` of the new proof m74, which must fail, reached its 300 s
-time-out on the loaded machine, so ``make mutants`` and ``make garner-fault``
-did not run in it. The task's depth was then cut from 30 to 20 (its
-counterexample is at step 18) and the time-outs of m74 and m84 raised to
-1,200 s, and ``make mutant-proofs``, ``make mutants`` and ``make
-garner-fault`` were run again on their own on the final tree: every proof
-and control ended as expected (m74's control in about 70 s), ``make
-mutants`` closed with 81 passed and 0 failed (the 30 key-switching rows: 27
-killed, m74 and m84 proved, m79 waived), and the Garner distance fault was
-caught. No run limited to two
-cores was made with the key-switching engine. Half the CPU time, about 137
-minutes, is above both the aim of 100 minutes and CI's limit of 120 minutes
-(Known issues, Key-switching engine).
+With the key-switching engine, ``.ci/run`` was run from clean clones with an
+empty HOME on the 8-core machine (23 GiB) three times.
+
+The first run, on the idle machine before the simulator ran on one thread,
+took 2,380 s (39.7 minutes) with 16,381 s of CPU time and failed in ``make
+mutant-proofs`` on the time-out of the control task of proof m74, which was
+then given a shorter depth.
+
+The second run, limited to two cores by ``taskset -c 0,1``, ran on the tree
+that first had one simulator thread a run, the compiler cache and the macro
+arrangement of the default-build tests. The other six cores carried other
+simulations and builds throughout, with a load average of the machine between
+11 and 27 in its first half hour and 4 to 8 later. It took 5,543 s (92.4
+minutes, against the limit of 100), ``make ci`` 5,513 s, and the phases used
+10,996 s of CPU time. The simulation lane set the time (test-model 81 s,
+test-sims 4,795 s with 8,065 s of CPU time, coverage 637 s), and every
+simulation in it passed: 6,442, 338 and 1,088 model cross-checks, 444 unit,
+top-level and long tests, and 87 coverage runs. The check lane passed lint,
+elab, the formal proofs and the mutant proofs, and failed in ``make mutants``:
+the faulted designs that the new error limit of the simulator had stopped
+left no verdict of their bench in the log, and the mutant runner counts a run
+without a verdict as an error (47 rows), so ``make garner-fault`` did not run
+there. The simulator front end then gave such a run a failing verdict line,
+and ``make mutants`` alone closed with 81 passed and 0 failed in 105 s on
+the other six cores. The later commits of the final tree add the transform
+bench's four log N 16 runs to CI (about 80 s of CPU time) and move the
+default-build runs of the transform and accumulator benches to the macro
+arrangement, which saves more than that.
+
+The third run, of the final tree on the idle machine, is given in the table
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cores
+     - ``.ci/run`` (s)
+     - ``make ci`` (s)
+     - CPU time of the phases (s)
+     - Target
+   * - final tree, idle machine
+     - 8
+     - 1,675 (27.9 minutes)
+     - 1,647
+     - 10,988
+     - at most 30 minutes (aim)
+   * - one thread, cache and macros, ``taskset -c 0,1``
+     - 2
+     - 5,543 (92.4 minutes)
+     - 5,513
+     - 10,996
+     - at most 100 minutes
+
+The final-tree run passed every phase: 6,442, 338 and 1,088 model
+cross-checks, 448 unit, top-level and long tests, 87 coverage runs (100% of
+the lines and branches of Forsterite-CRT and of the four-step NTT block), 26
+formal proofs, the mutant proofs, ``make mutants`` with 81 passed and 0
+failed (the key-switching rows: 27 killed, m74 and m84 proved, m79 waived)
+and the Garner distance fault. The
+simulation lane set the time (test-model 71 s, test-sims 1,172 s with
+8,471 s of CPU time, coverage 405 s), and the check lane ended after 1,327 s
+(lint 249 s, elab 10 s, formal 377 s, mutant-proofs 544 s, mutants 132 s,
+garner-fault 15 s). The machine's load average rose to 33 while it ran.
 
 The figures below are from before the key-switching engine.
 

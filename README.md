@@ -81,10 +81,9 @@ in one pool, then `coverage`) and the checks (`lint`, `elab`, `formal`,
 it may use, and prints the wall and CPU time of every phase and the CPU time
 of the whole run (doc/verification.rst, Run time). The three blocks are covered
 where a target names them. With the key-switching engine, `.ci/run` took
-2,380 s on an idle 8-core machine, with 16,381 s of CPU time, and failed on a
-time-out of one mutant proof, which was then given a shorter depth and rerun
-on its own. It has not been run on two cores with the key-switching engine
-(doc/verification.rst, Run time). Each test runs under one simulator only. A
+1,675 s (27.9 minutes) on the idle 8-core machine with 10,988 s of CPU time,
+and 5,543 s (92.4 minutes) limited to two cores on a slightly earlier tree,
+against the aim of 30 minutes and the limit of 100 (Verification, Run time). Each test runs under one simulator only. A
 top-level test that has a coverage twin of the same seed runs only in
 `make coverage`, under Verilator, and every testbench still runs under both
 simulators.
