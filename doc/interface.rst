@@ -174,8 +174,10 @@ first. A new transaction is taken only after the previous response has been
 accepted, so the effect of every write, including the slot state it changes,
 is visible to the next transaction.
 
-Address bits 1:0 are ignored. Reads of offsets that hold no register return 0. Writes to them and to
-read-only registers are ignored. Every response is OKAY except the refused
+Address bits 1:0 are ignored. Reads of offsets that hold no register and of
+the write-only registers return 0, and bits outside the fields of a register
+read as 0. Writes to offsets that hold no register and to read-only
+registers are ignored. Every response is OKAY except the refused
 writes listed below, which get SLVERR and change nothing.
 
 Register map
@@ -244,7 +246,7 @@ Register map
      - RO
      - 0
      - [4:0] jobs waiting in the job queue, [12:8] entries in the completion
-       queue, [16] a job is running
+       queue, [16] a job is running or waits with its entry
    * - 0x050
      - CPL_INFO
      - RO
@@ -341,7 +343,8 @@ Register map
 
 Slot s ranges over 0 to 3 and limb i over 0 to 23. Shadow limbs at or above
 L_MAX read 0 and ignore writes. A value written with any of bits 31:4 of its
-HI register set counts as at least 2^36.
+HI register set counts as at least 2^36. CPL_INFO, CPL_GEN and CPL_CYCLES
+read 0 while the completion queue is empty.
 
 Writes that are refused with SLVERR:
 
@@ -357,7 +360,8 @@ Writes that are refused with SLVERR:
    * - any SHADOW register of slot s
      - slot s is PENDING or DERIVING
    * - CPL_POP
-     - the completion queue is empty
+     - the completion queue is empty at the start of the cycle in which the
+       write is taken, even if an entry is written in that cycle
 
 A write to ABORT never fails.
 
@@ -371,11 +375,12 @@ host's own and need not be unique, though ABORT acts on the running job only
 when its tag matches.
 
 In the cycle of an accepted SUBMIT write the descriptor enters the job queue
-together with an admission record: whether the named slot was VALID in that
-cycle, and its generation. The lock count of the slot increments in the same
-cycle. Jobs run one at a time in submission order. When a job reaches the
-head of the queue and the block is idle, it starts, and its cycle count
-begins. It is checked in this order:
+together with an admission record: whether the named slot was VALID at the
+start of that cycle, and its generation. The lock count of the slot
+increments in the same cycle. Jobs run one at a time in submission order.
+When a job reaches the head of the queue and the block is idle, it leaves
+the job queue and starts, and its cycle count begins. It is checked in this
+order:
 
 1. If the slot was not VALID at admission, the job completes with
    SLOT_INVALID.
@@ -443,17 +448,23 @@ waits with its entry, and no other job starts until the entry is written.
      - ABORTED
      - ABORT was written with the tag of the running job
 
-When errors occur in several cycles, the first one decides the status. When
-several are seen in one cycle, the order of priority is ABORTED, BUS_ERROR on
-R, BUS_ERROR on B, INPUT_RANGE. After the first error or abort the job issues
-no new burst, accepts and drops the data of read bursts already issued,
-completes the write bursts already issued and waits for their responses, and
-only then writes its entry. The output region then holds partial data.
+The block takes an ABORT in the cycle of its write, a B response one cycle
+after its handshake, and an R beat, with its response and the range of its
+words, three cycles after its handshake. The first error or abort taken
+decides the status. Among those taken in one cycle the order of priority is
+ABORTED, BUS_ERROR on R, BUS_ERROR on B, INPUT_RANGE. No read or write burst
+of the job is first presented on ``m_axi`` later than 16 cycles after the
+failing response beat, the failing input word or the accepted ABORT write.
+After the first error or abort the job accepts and drops the data of read
+bursts already issued, completes the write bursts already issued and waits
+for their responses, and only then writes its entry. The output region then
+holds partial data.
 
 ABORT with a tag that does not match the running job, or with no job running,
 has no effect. An ABORT written in the same cycle as the running job's entry
 is written has no effect on it, and neither has one written while an ended
-job waits for room in the completion queue. Queued jobs cannot be aborted.
+job waits for room in the completion queue. An ABORT has no effect on a job
+that completes with SLOT_INVALID or BAD_JOB. Queued jobs cannot be aborted.
 
 Parameter slots
 ---------------
@@ -606,7 +617,8 @@ Interrupt
 
 ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
 IRQ_STATUS.CPL follows the completion queue, and IRQ_STATUS.COMMIT is set
-when any commit ends and cleared by writing 1 to it.
+when any commit ends and cleared by writing 1 to it. A commit that ends in
+the cycle of a write of 1 to IRQ_STATUS.COMMIT leaves the bit set.
 
 Measured figures
 ----------------
