@@ -267,9 +267,12 @@ Register map
 The reads of CPL_INFO, CPL_DETAIL and CPL_CYCLES return 0 while the
 completion queue is empty. The performance counters count from reset and
 wrap at 2^32. A job is running from the cycle it leaves the job queue to the
-cycle its completion entry is written, both included. ``irq`` is the AND of
-IRQ_STATUS and IRQ_ENABLE, registered, so it rises or falls one cycle after
-the status or enable changes.
+cycle its completion entry is written, both included. A read of STATUS is
+made in the cycle after its AR handshake and shows the queue counts at the
+start of that cycle, so a job that leaves the job queue in that cycle is
+counted as waiting and as running. ``irq`` is the AND of IRQ_STATUS and
+IRQ_ENABLE, registered, so it rises or falls one cycle after the status or
+enable changes.
 
 Writes that are refused with SLVERR:
 
@@ -281,7 +284,8 @@ Writes that are refused with SLVERR:
    * - SUBMIT
      - the job queue holds 8 jobs
    * - CPL_POP
-     - the completion queue is empty
+     - the completion queue is empty at the start of the cycle in which the
+       write is taken, even if an entry is written in that cycle
 
 A write to ABORT never fails.
 
@@ -293,7 +297,9 @@ submitted by a write to SUBMIT. The staging registers keep their values. The
 tag is the host's own and need not be unique. In the cycle of an accepted
 SUBMIT write the descriptor enters the job queue. Jobs run one at a time in
 submission order. When a job reaches the head of the queue and no job is
-running, it leaves the queue, starts and its cycle count begins.
+running, it leaves the queue, starts and its cycle count begins. A job
+submitted to an idle block with an empty job queue leaves the queue in the
+cycle after its SUBMIT write.
 
 The job is first validated. It completes with BAD_JOB, without any memory
 access, if any of these holds:
@@ -456,19 +462,25 @@ Errors and abort
 An ABORT write whose tag equals the running job's tag aborts it, from the
 cycle the job leaves the job queue on. An ABORT during validation completes
 the job with ABORTED, without memory access, even if the descriptor is bad.
-An ABORT whose tag matches no running job has no effect, and neither has one
-that arrives after the job has ended, which includes a job that waits with
-its entry for a free completion queue slot. Queued jobs are never aborted.
+An ABORT whose tag matches no running job has no effect. An ABORT has no
+effect if it is taken in or after the cycle in which the job's completion
+entry is written, or while the ended job waits for a free completion queue
+slot. An ABORT taken after the last B response of a job and before its
+completion entry is written may complete the job with ABORTED or with its
+own status, and its output is complete in memory either way. Queued jobs
+are never aborted.
 
 An error or an abort stops the job. No read or write request is first
 presented on ``m_axi`` later than 16 cycles after the failing response beat,
 the failing input word or the accepted ABORT write, the R beats of
 issued read bursts are accepted and dropped, the write bursts whose address
 has been issued complete and their responses are collected, and the job then
-completes with the first error or abort that occurred. Writes made before the
-stop stay in memory. If several occur in the same cycle, the order is: a bus
-error on R, INPUT_RANGE, a bus error on B, ABORT. A later error of the same
-job is not reported.
+completes. Writes made before the stop stay in memory. The block takes an
+ABORT in the cycle of its write, a B response one cycle after its handshake
+and an R beat three cycles after its handshake, and the job completes with
+the first error or abort taken. Among those taken in one cycle the order is:
+a bus error on R, INPUT_RANGE, a bus error on B, ABORT. A later error of the
+same job is not reported.
 
 Memory ordering
 ---------------
