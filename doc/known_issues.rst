@@ -82,7 +82,7 @@ Design weaknesses
      - Effect
    * - Synthesis spends the spare time of each path on area, so the layout
        estimate of ``make synth`` ends within a few ps of the 80 ps setup
-       margin of the constraints (+17 ps for the default build, +9 ps for
+       margin of the constraints (+17 ps for the default build, +10 ps for
        the layout build), and a change anywhere in the text moves the latest
        path. The timing report before repair misses by up to
        0.45 ns on wide nets whose buffers are left to layout and on the
